@@ -1,0 +1,212 @@
+.. ============================================================================
+.. design_review.rst: findings against the plan and their fixes
+.. ============================================================================
+
+######################
+Design Review Record
+######################
+
+.. sectnum::
+
+Method
+======
+
+Before design work the plan was given to reviewers who had no part in it, together with the requirements
+only. They worked concrete cases through it step by step, recomputed its budgets and reported faults they
+could show, each with its failing case. A second reading of the plan and the requirements later added the
+cases of section 3. Nothing in that second reading was run, so each of its cases is settled here by a test,
+an assertion or a rule in the specification.
+
+Severity is serious when the fault corrupts time or data, hangs the block or misses a target, and minor
+otherwise. "Planned" in the last column means that the covering test is not written yet.
+
+First review
+============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A transparent clock takes a Sync on an ingress port whose follower is not locked, or whose edit is
+       cut. The frame leaves ingress unedited with a good FCS, and the egress add on another port puts the
+       whole residence counter into correctionField.
+     - Serious
+     - An ingress candidate with subtract or add that is not edited leaves with an error character in place
+       of its last FCS byte and is counted as errored.
+     - planned
+   * - 2
+     - UDP/IPv4 insertion with the checksum in lane 4 or 6 of its word. The last bytes of the old
+       originTimestamp enter after the checksum has left, so a two-step Sync carrying an estimate leaves
+       with a bad UDP checksum.
+     - Serious
+     - The update takes the old originTimestamp as zero in every layout. A non-zero old value is counted as
+       errored with an interrupt cause, and the deviation stands in the known-issues list.
+     - planned
+   * - 3
+     - Commit to a port whose receive domain is in reset. The ingress part waited with no limit while the
+       shared shadow held the only copy, and a shadow write two cycles after a commit changed data that the
+       receive side was still sampling.
+     - Serious
+     - The shadow is locked during a commit (PSLVERR), the handshake has a time limit, and a commit to a
+       port in receive reset or timing out drops its ingress part at once with a status bit.
+     - planned
+   * - 4
+     - Software steps the time of day while an ingress entry is between arrival and queue intake. The
+       converted time lands on the new scale while egress entries of the same cycle stay on the old one.
+     - Serious
+     - The step epoch is recorded at arrival and an entry converted after a later step carries a step flag.
+       Steps and loads are at least 64 cycles apart so the 2-bit epoch cannot wrap.
+     - planned
+   * - 5
+     - A Gray-coded event count crosses a one-sided reset. A receive reset turns count 5 into 0 in one cycle,
+       so the core adds phantom errors, and a core reset alone shows old errors after reset.
+     - Serious
+     - Receive events cross as toggles, every crossing is re-baselined when the core leaves reset and while
+       the other side's reset level is set, and each passes one more synchronizer stage than that level.
+     - planned
+   * - 6
+     - The flip-flop budget recomputed bottom-up comes to about 10,700 against the target of 10,000.
+     - Serious
+     - Egress queue entries are read from the operand and descriptor, event captures go to the queue, the
+       follower increment is combinational, insertion is rounded to the nanosecond and fields are narrowed.
+       The allocations still sum to 10,318, so the gap remains open (see section 3, case 4).
+     - planned (make synth)
+   * - 7
+     - The IPv4 checksum fold took the new correctionField through a 64-bit add into the ones'-complement
+       sum, about 3.4 ns.
+     - Serious
+     - The fold uses the word sum of the operand and the carry out of the add, or equivalent terms computed
+       a cycle ahead, so no new correctionField is summed behind the adder.
+     - planned
+   * - 8
+     - Egress e+1 and e+2 had no slack. The hint went through a 64-bit add into a flop at e+1, and the FCS
+       pattern of the first correction word needed the adder output and then a CRC matrix.
+     - Serious
+     - The hint is registered with no logic in front and joins at e+2 through one carry-save stage. The FCS
+       takes old bytes from R5 and new bytes from R6 one cycle later.
+     - planned
+   * - 9
+     - The time-of-day update (carry-save, 62-bit add, compare with 10^9, load mux) came to about 2.7 ns.
+     - Serious
+     - The sum and the sum minus 10^9 are computed in parallel and selected on the sign, with seconds + 1
+       precomputed.
+     - planned
+   * - 10
+     - The queue intake converter T_now − (R_now − arrival) with the wrap at 10^9 and the write fan-out came
+       to about 3.0 ns.
+     - Serious
+     - The converter takes two cycles, within the queue allocation.
+     - planned
+   * - 11
+     - For UDP/IPv4 the old correctionField reaches R1 at e+3, not e+2 as the schedule said.
+     - Minor
+     - Schedule text corrected.
+     - planned
+   * - 12
+     - At eight ports the sixteen sources offer up to 1.6 queue entries a cycle against one write.
+     - Minor
+     - The limit is stated and the excess is dropped and counted.
+     - planned
+   * - 13
+     - At eight ports a 64-entry queue is 64 × 64 = 4,096 bits, not the figure given.
+     - Minor
+     - The entry width is given as a function of NUM_PORTS.
+     - planned
+   * - 14
+     - Software reads the time word of an empty queue, an entry is pushed, and the tag read pops it, pairing
+       the wrong time with the tag.
+     - Minor
+     - A TSQ_TAG read pops and latches the time word, so one read sequence returns one entry.
+     - planned
+   * - 15
+     - The Gray-coded counter moves at most one step a cycle only while the increment is below 4 ns.
+     - Minor
+     - The increment has a 2-bit nanosecond field.
+     - planned
+   * - 16
+     - An IPv6 frame with its trailer past byte 2047 wraps the position counter and writes into the payload.
+     - Minor
+     - The counter saturates and such a trailer counts as absent.
+     - planned
+   * - 17
+     - With the terminate in lanes 0 to 3 the FCS lane is known five cycles ahead, not six.
+     - Minor
+     - Text corrected.
+     - planned
+   * - 18
+     - An ingress action of insert had no defined meaning in a 2-bit operation code.
+     - Minor
+     - Insert is decoded as pass on ingress.
+     - planned
+   * - 19
+     - In a 34-byte frame the correctionField can share a word with the FCS, so the FCS fold would need the
+       adder output in the same cycle.
+     - Minor
+     - Frames shorter than 64 bytes are never edited.
+     - planned
+   * - 20
+     - On ingress the last correctionField word of one frame loads R6 in the cycle of the next frame's
+       sample, with no spare cycle.
+     - Minor
+     - Kept, with an assertion.
+     - planned
+
+Second reading
+==============
+
+The cases of the second reading are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - After a receive reset the port's ingress actions return to pass and its follower locks again. Until
+       software commits, a Sync passes unedited with a good FCS and an egress add on another port puts the
+       whole counter into correctionField.
+     - Serious
+     - Ingress settings carry a valid bit, cleared by receive reset, core reset and a dropped commit and set
+       only by a completed commit. While it is clear every ingress candidate gets the error character.
+     - planned
+   * - 2
+     - A receive clock stops for exactly ten wraps of the compared counter bits (163.84 µs) without a reset.
+       The phase error reads zero, lock never drops, and every ingress time is 163.84 µs early.
+     - Serious
+     - Each receive domain sends a heartbeat toggle to the core. When the core sees none for 4 µs it holds
+       that follower in acquisition until a new snapshot is loaded.
+     - planned (follower not built)
+   * - 3
+     - A commit to a port whose receive clock is stopped times out. The request is already in the
+       synchronizer, and when the clock resumes the port copies the shadow, which by then holds another
+       port's settings.
+     - Serious
+     - On a drop the core holds an invalid level to that port, released only when a later commit to the port
+       is acknowledged, so stale settings are never used.
+     - planned
+   * - 4
+     - The plan's flip-flop total is 10,318 against the limit of 10,000, and its active-settings and
+       follower rows are low, so the real total is nearer 10,500.
+     - Serious
+     - Open. The rows are recounted from field widths at the first synthesis of the whole design, and the
+       queue storage is the candidate for the saving.
+     - planned (make synth)
+   * - 5
+     - Four ports at line rate with every frame queued. A mailbox served last by round-robin is busy for
+       about twelve cycles, so the port's next entry is dropped while the queue has room.
+     - Serious
+     - The intake serves mailboxes before egress and event entries, and each acknowledge is launched two
+       cycles before its data is taken.
+     - planned (queue not built)

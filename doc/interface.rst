@@ -1,0 +1,1435 @@
+.. ============================================================================
+.. interface.rst: Agrimony-PTP interface specification
+.. ============================================================================
+
+##########################################
+Agrimony-PTP Interface Specification
+##########################################
+
+.. sectnum::
+
+Design
+======
+
+Agrimony-PTP is a PTP timestamping engine for up to eight 25GbE ports. It sits between the MAC and the
+25GBASE-R PCS. Each port has an egress path (MAC to PCS) and an ingress path (PCS to MAC), and each path
+delays every 25GMII word by exactly six cycles. While a frame streams through, the engine recognizes PTP
+event messages, rewrites correctionField and originTimestamp as its action table says, and repairs the UDP
+checksum and the FCS by linear updates. Nothing in a path ever stalls.
+
+All time comes from one time-of-day clock in the core domain. It also keeps a 64-bit residence counter in
+correctionField units (2^-16 ns). Ingress subtracts the arrival time from correctionField and egress adds
+the departure time, so the residence time across any fabric between two ports is carried in the frame.
+
+The block is configured through a 32-bit APB4 register file. This document describes everything that is
+visible at the ports and registers. Functions that are not built yet are listed in the known-issues list,
+and their registers are described here so that software and the register header do not change later.
+
+Parameters
+----------
+
+The build parameters are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - NUM_PORTS
+     - 1 to 8
+     - 4
+     - Number of ports
+   * - MAX_VLAN
+     - 0 to 2
+     - 2
+     - VLAN tags recognized in front of the EtherType
+   * - TSQ_DEPTH
+     - 8 to 64
+     - 32
+     - Entries of the two-step timestamp queue
+
+Ports
+=====
+
+Per-port buses are packed arrays indexed by port. The table below lists every port of agr_top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - i_clk
+     - in
+     - 1
+     - none
+     - Core and transmit clock, 390.625 MHz
+   * - i_rst_n
+     - in
+     - 1
+     - i_clk
+     - Core reset, synchronous, active low
+   * - i_rx_clk
+     - in
+     - NUM_PORTS
+     - none
+     - Recovered receive clock of each port, 390.625 MHz nominal
+   * - i_rx_rst_n
+     - in
+     - NUM_PORTS
+     - i_rx_clk[p]
+     - Receive-domain reset of each port, synchronous, active low
+   * - i_tx_mac_data, i_tx_mac_ctrl
+     - in
+     - 64, 8 per port
+     - i_clk
+     - Egress 25GMII from the MAC
+   * - o_tx_pcs_data, o_tx_pcs_ctrl
+     - out
+     - 64, 8 per port
+     - i_clk
+     - Egress 25GMII to the PCS
+   * - i_tx_pcs_hint
+     - in
+     - 32 per port
+     - i_clk
+     - Egress PCS delay hint in 2^-16 ns, valid in the cycle after a start leaves on o_tx_pcs
+   * - i_rx_pcs_data, i_rx_pcs_ctrl
+     - in
+     - 64, 8 per port
+     - i_rx_clk[p]
+     - Ingress 25GMII from the PCS
+   * - i_rx_pcs_hint
+     - in
+     - 32 per port
+     - i_rx_clk[p]
+     - Ingress PCS delay hint in 2^-16 ns, valid in the cycle in which a start is on i_rx_pcs
+   * - o_rx_mac_data, o_rx_mac_ctrl
+     - out
+     - 64, 8 per port
+     - i_rx_clk[p]
+     - Ingress 25GMII to the MAC
+   * - i_psel, i_penable, i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pprot
+     - in
+     - 1, 1, 1, 12, 32, 4, 3
+     - i_clk
+     - APB4 requester signals
+   * - o_pready, o_prdata, o_pslverr
+     - out
+     - 1, 32, 1
+     - i_clk
+     - APB4 completer signals
+   * - o_irq
+     - out
+     - 1
+     - i_clk
+     - Interrupt, level, active high
+   * - o_pps
+     - out
+     - 1
+     - i_clk
+     - One pulse per second
+   * - o_strobe
+     - out
+     - 1
+     - i_clk
+     - Periodic strobe aligned to the epoch
+   * - i_event
+     - in
+     - 2
+     - asynchronous
+     - Event-capture inputs
+
+Each hint is the whole PCS and RS-FEC delay of that start, for the lane in which the start sits. The
+egress hint is the PCS's registered answer to the start it has just received. The ingress hint describes
+the start that arrives with it.
+
+Clocks and resets
+=================
+
+The core, the egress paths, the time-of-day clock, the queue, the event unit and the register file run on
+i_clk. The ingress path of port p, its time follower and its settings run on i_rx_clk[p]. Every receive
+clock has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
+
+Every reset is synchronous and active low, and must be held for at least three cycles of the slower of the
+two clocks involved. A domain in reset accepts no transfer: a path in reset drives idles on its output and
+ignores its input, and the APB interface holds o_pready low while i_rst_n is low.
+
+The effect of a reset of one domain alone is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - Core (i_rst_n)
+     - Clears the time of day, the residence counter, the queue, all settings, counters and interrupt state.
+       Every follower loses lock. Every port's ingress settings become invalid until a commit completes.
+       Receive domains keep running. A frame cut by the reset is not completed.
+   * - Receive (i_rx_rst_n[p])
+     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. Sets
+       the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
+       port is dropped. The core and other ports keep running. No counter event is created or lost in the
+       core by the reset itself.
+
+Stream and latency
+==================
+
+Word format
+-----------
+
+A 25GMII word has 64 data bits and eight control bits. Lane n is data bits 8n+7 to 8n with control bit n,
+and lane 0 goes first on the wire. A start character (0xFB, control) sits in lane 0 or lane 4 and is
+followed by six preamble bytes (0x55) and the SFD (0xD5). Frame byte 0, the first byte of the destination
+address, follows the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of the next
+word after a lane-4 start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four
+bytes before it are the FCS. An error character is 0xFE with its control bit set.
+
+Latency
+-------
+
+Every word that enters a path in cycle c leaves it in cycle c+6 of the same clock, whether it holds idles,
+ordered sets or frame bytes. Apart from the declared fields of section 6 and the single error character of
+section 7.3, no data byte and no control bit is changed.
+
+Timestamp point
+---------------
+
+The timestamp point is the PCS side of the engine. The sample cycle of an egress frame is the cycle in
+which its start word is on o_tx_pcs (cycle e). The sample cycle of an ingress frame is the cycle in which
+its start word is on i_rx_pcs (cycle s). Time values, settings and actions used for a frame are those of its
+sample cycle, and the hint used is the one valid for that start (egress in cycle e+1, ingress in cycle s).
+
+Frames
+======
+
+Recognized layouts
+------------------
+
+The path recognizes the layouts below. Only a frame that matches one of them and carries an event message
+(messageType 0 to 3) is a candidate for an action. Every other frame passes unchanged and is not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Layout
+   * - L2
+     - Ethernet II, up to MAX_VLAN tags (TPID 0x8100 or 0x88A8), EtherType 0x88F7, PTP header at the payload
+   * - UDP/IPv4
+     - Up to MAX_VLAN tags, EtherType 0x0800, version 4, IHL 5 to 15, MF clear and fragment offset zero,
+       protocol 17, UDP destination port 319, PTP header after the UDP header
+   * - UDP/IPv6
+     - Up to MAX_VLAN tags, EtherType 0x86DD, optionally one hop-by-hop header (next header 0, directly after
+       the fixed header) and one destination-options header (60), each at most 64 bytes, then UDP (17) with
+       destination port 319
+
+The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A candidate is malformed when its
+messageLength is below 44, or on UDP when the UDP length is below 8 plus messageLength. A malformed
+candidate is never edited (section 7).
+
+Field positions
+---------------
+
+Field offsets are counted from the first byte of the PTP header, which is H. The fields that the engine
+reads or writes are listed below. Every field is big-endian on the wire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bytes
+     - Use
+   * - messageType
+     - H, low nibble
+     - Selects the action
+   * - versionPTP
+     - H+1, low nibble
+     - Must be 2
+   * - messageLength
+     - H+2 to H+3
+     - Checked against 44 and the UDP length
+   * - domainNumber
+     - H+4
+     - Queue tag
+   * - flagField
+     - H+6 to H+7
+     - twoStepFlag is bit 1 of byte H+6
+   * - correctionField
+     - H+8 to H+15
+     - Subtract, add and asymmetry
+   * - sequenceId
+     - H+30 to H+31
+     - Queue tag
+   * - originTimestamp
+     - H+34 to H+43
+     - Insert (48-bit seconds, then 32-bit nanoseconds)
+   * - UDP checksum
+     - H-2 to H-1
+     - Updated on UDP/IPv4
+   * - IPv6 trailer
+     - Last two bytes of the UDP payload
+     - Updated on UDP/IPv6
+
+Actions
+=======
+
+Action table
+------------
+
+Each port has one action table per direction with a 4-bit action for each event messageType 0 to 3. The
+bits are shown below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 3
+     - QUEUE
+     - Push the frame's timestamp into the two-step queue
+   * - 2:1
+     - OP
+     - 0 pass, 1 subtract, 2 add, 3 insert
+   * - 0
+     - ASYM
+     - Apply the port's delayAsymmetry to correctionField
+
+Operations
+----------
+
+Let T be the frame's correction operand (sections 9.3 and 9.4) and A the port's asymmetry, sign-extended to 64 bits. The
+new correctionField is computed modulo 2^64 as shown below. correctionField is written when OP is subtract
+or add or ASYM is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - OP
+     - correctionField
+     - Other fields
+   * - pass (0)
+     - unchanged, or C ∓ A with ASYM
+     - none
+   * - subtract (1)
+     - C − T, then ∓ A with ASYM
+     - none
+   * - add (2)
+     - C + T, then ∓ A with ASYM
+     - none
+   * - insert (3), egress
+     - unchanged, or C − A with ASYM
+     - originTimestamp := time-of-day operand, twoStepFlag := 0
+
+With ASYM set, ingress adds A and egress subtracts A. On ingress, insert is decoded as pass. Insert writes
+seconds into bytes H+34 to H+39 and nanoseconds into H+40 to H+43 and clears twoStepFlag whatever its old
+value.
+
+The action of a frame is the one active in the port's table for its direction at the frame's sample cycle.
+
+Edit rules and counting
+=======================
+
+Length and cut fields
+---------------------
+
+An edit is made only when every byte it depends on has entered the path as data before the edit's first
+byte leaves. In detail:
+
+* A frame is edited only if frame byte 63 has entered as data no later than the cycle in which the frame's
+  first edited byte leaves. A shorter frame is never edited.
+* A control character inside a field that would be written, or a frame that ends before the last byte of
+  that field plus four bytes, cancels that field and every later edit of the frame. Edits already made
+  stay, and the FCS update covers them, so the FCS status of the frame is preserved.
+* A start that arrives while two frames are already inside the path (a third start, possible only with
+  runts or a broken stream) makes that frame pass unedited.
+
+Counting
+--------
+
+Each port has an edited, a skipped and an errored counter, which count frames of both directions. A
+candidate whose action is zero is not counted. Any other candidate adds one to exactly one counter, chosen
+in the order below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Frames
+   * - errored
+     - A runt, a malformed candidate, a cut field, a third start, an ingress subtract or add while the
+       ingress time or settings are invalid, a UDP/IPv4 insert with a non-zero old originTimestamp
+   * - edited
+     - At least one field was written
+   * - skipped
+     - No field written for a defined reason: QUEUE only, ingress insert decoded as pass, UDP/IPv6 without
+       a trailer
+
+A third start is counted as errored whatever the frame holds.
+
+Ingress error character
+-----------------------
+
+An ingress frame that a transparent clock would forward with a wrong correctionField must not leave as a
+good frame, because the egress add on another port would then put the whole counter value into
+correctionField. An ingress candidate whose OP is subtract or add and whose correctionField is not written
+(ingress time invalid, runt, malformed, cut field) leaves with an error character in place of its last FCS
+byte. While the port's ingress settings are invalid, every ingress candidate leaves that way, because its
+action is not known. A frame behind a third start on ingress leaves that way too. This is the only case in
+which the engine writes a control character.
+
+UDP/IPv4 insertion
+------------------
+
+On UDP/IPv4 the UDP checksum leaves the path before the last bytes of the old originTimestamp have entered
+it in some layouts, so the checksum update takes the old originTimestamp as zero in every layout. Egress
+insertion on UDP/IPv4 therefore requires a zero originTimestamp, as a one-step master builds its Sync. A
+frame whose old originTimestamp is not zero is still edited, leaves with an invalid UDP checksum and a valid
+FCS, is counted as errored and sets the ORIGIN_NONZERO interrupt cause. This deviates from the rule that
+checksum status is preserved and is listed as a known issue.
+
+Checksums and FCS
+=================
+
+UDP/IPv4 checksum
+-----------------
+
+The checksum is updated by RFC 1624 over every edited 16-bit word: HC' = ~(~HC + Σ~m + Σm'), where m and m'
+are the old and new words of flagField, correctionField and originTimestamp (old originTimestamp taken as
+zero). A received checksum of zero means no checksum and stays zero. A computed zero is sent as 0xFFFF.
+
+UDP/IPv6 trailer
+----------------
+
+A UDP/IPv6 candidate has a trailer when its UDP length is at least messageLength + 10. The trailer is the
+last two bytes of the UDP payload. The engine writes trailer' = trailer + Σm − Σm' in ones' complement
+arithmetic over the edited words, byte-swapped when the trailer starts at an odd offset from the UDP
+header. A candidate without a trailer, or with its trailer beyond frame byte 2047, passes unedited, its
+timestamp is queued if QUEUE is set, and it is counted as skipped.
+
+FCS
+---
+
+The FCS is updated by the CRC-32 of the edit pattern (old XOR new bytes), advanced to the end of the frame
+and XORed into the received FCS. A frame that enters with a wrong FCS leaves with a FCS that is wrong by the
+same amount.
+
+Time
+====
+
+Formats
+-------
+
+The time formats are fixed for the whole design and are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - Residence counter, correction operand
+     - 64-bit unsigned, 2^-16 ns, modulo 2^64
+   * - Time of day
+     - 48-bit seconds, 30-bit nanoseconds below 10^9, 32-bit fraction in 2^-32 ns
+   * - Increment
+     - 2-bit nanoseconds and 32-bit fraction per core cycle
+   * - PCS hint, latency
+     - Unsigned, 2^-16 ns (hint 32 bits, latency 24 bits)
+   * - Asymmetry
+     - Signed 28 bits, 2^-16 ns
+   * - Queue time word
+     - Seconds bits 1:0 and nanoseconds of the time of day
+
+Time-of-day clock
+-----------------
+
+The time of day and the residence counter both advance by the increment at every core clock edge outside
+reset. The residence counter keeps 16 hidden fraction bits below its 2^-16 ns unit, so both advance at
+exactly the same rate. The residence counter is never written, stepped, loaded or slewed. After reset the
+time of day and the residence counter are zero and the increment is 2.56 ns (NS = 2, FRAC = 0x8F5C28F6).
+
+Cycle n below means the values visible during core cycle n, where cycle 1 follows the first rising edge at
+which i_rst_n is sampled high. A write completes at edge E, the edge that ends its APB access phase. The
+rules are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - Write PHC_INCR_NS
+     - The increment {NS, PHC_INCR_FRAC} is first added at edge E+1
+   * - CAPTURE
+     - The shadow seconds, nanoseconds and captured residence counter take the values visible in the
+       access cycle (before E)
+   * - LOAD
+     - At edge F the time of day becomes {shadow seconds, shadow nanoseconds, fraction 0}
+   * - STEP
+     - At edge F the time of day becomes time of day + increment + step, with seconds modulo 2^48
+   * - SLEW
+     - The remainder becomes PHC_SLEW_TOTAL × 2^32 (signed, 2^-32 ns). From edge E+1 each edge adds
+       amount = sign(remainder) × min(abs(remainder), PHC_SLEW_RATE) to the time of day together with the
+       increment and subtracts it from the remainder
+
+F is the later of E+2 and the effect edge of the previous load or step plus 64. A load or step that
+arrives sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds
+as a 48-bit two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of
+−0.3 s is written as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step
+epoch at F and sets the STEP_DONE interrupt cause.
+
+Egress operands
+---------------
+
+R and T are the residence counter and the time of day visible in the sample cycle e, L is the port's egress
+latency and H the egress hint of that start. The egress correction operand is T_corr = R + L + H modulo 2^64.
+The egress time-of-day operand is T + L + H rounded to the nearest nanosecond, computed exactly as
+x = T.frac + (L + H) × 2^16 + 2^31, ns = T.ns + floor(x / 2^32), and if ns ≥ 10^9 then ns − 10^9 with one
+second carried into the seconds modulo 2^48.
+
+Ingress operand
+---------------
+
+F is the port's follower counter in the sample cycle s, L the port's ingress latency and H the ingress hint
+of that start. The ingress correction operand is F − L − H modulo 2^64. Until the followers are built the
+ingress time is invalid (section 7.3).
+
+Time followers
+--------------
+
+Each receive domain keeps a local copy of the residence counter, locked in frequency and phase to the
+core's by a PI loop over the Gray-coded counter bits 29:18 (4 ns units). The local copy is loaded once
+from a held snapshot, then corrected. Lock is declared when the filtered phase error stays within
+TF_LOCK_BOUND for TF_LOCK_COUNT cycles. Because bits 29:18 wrap every 16.384 µs, a receive clock that stops
+and resumes could look locked at a multiple of that period. Each receive domain therefore sends a heartbeat
+toggle to the core, and when the core sees none for 4 µs it holds that follower in acquisition until a new
+snapshot has been loaded. A follower that is not locked makes its port's ingress time invalid.
+
+Settings and commit
+===================
+
+Per-port settings are written into one shared shadow together with a port number (SET_PORT) and then
+committed. A commit writes the port's egress settings at once and copies its ingress part into the receive
+domain by a request and acknowledge handshake. While a commit is in progress SET_COMMIT.BUSY is set and
+every write to the shadow or to SET_COMMIT is refused with PSLVERR.
+
+The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when
+the handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP
+interrupt cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings
+invalid until a later commit to that port completes, so a request delayed in a stopped receive clock can
+never make stale or foreign settings valid.
+
+The port's ingress settings have a valid bit. A receive reset, a core reset and a dropped commit clear it,
+and only a completed commit sets it, even when every committed action is pass. While it is clear, every
+ingress candidate of the port gets the error character of section 7.3. Each frame uses the settings that
+were active at its sample cycle.
+
+Counters and interrupts
+=======================
+
+Each counter is 32 bits and wraps. Ingress events cross to the core as one toggle per event type. Neither a
+reset of one side nor the start of traffic creates or loses a count: the core takes a new baseline without
+counting when it leaves reset and while the port's receive domain is in reset.
+
+o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
+writing one. A set event in the same cycle as a clearing write leaves the bit set.
+
+Register map
+============
+
+Registers are 32 bits wide at word-aligned byte offsets. Address bits 1:0 are ignored. Every transfer
+completes in its access phase (zero wait states). PSLVERR is returned, and a write has no effect, for an
+unmapped offset, a write with PSTRB other than 0xF, and every refusal listed below. PPROT is ignored. A
+write-only register reads as zero. Registers of functions not yet built are decoded and keep their access
+type and reset value.
+
+The global registers are listed below.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x41475231
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - build
+     - Build parameters
+   * - 0x008
+     - IRQ_STATUS
+     - W1C
+     - 0x0
+     - Interrupt causes
+   * - 0x00C
+     - IRQ_ENABLE
+     - RW
+     - 0x0
+     - Interrupt enables, same layout as IRQ_STATUS
+   * - 0x010
+     - PORT_STATUS
+     - RO
+     - 0x0
+     - Per-port receive state
+   * - 0x014
+     - RX_DROPPED
+     - W1C
+     - 0x0
+     - Per-port ingress settings dropped or reset
+
+.. list-table:: CONFIG fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 3:0
+     - NUM_PORTS
+     - RO
+     - build
+     - NUM_PORTS
+   * - 5:4
+     - MAX_VLAN
+     - RO
+     - build
+     - MAX_VLAN
+   * - 14:8
+     - TSQ_DEPTH
+     - RO
+     - build
+     - TSQ_DEPTH
+
+.. list-table:: IRQ_STATUS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - COMMIT_DROP
+     - W1C
+     - 0
+     - An ingress commit part was dropped or a receive reset cleared ingress settings
+   * - 1
+     - ORIGIN_NONZERO
+     - W1C
+     - 0
+     - UDP/IPv4 egress insertion met a non-zero originTimestamp
+   * - 2
+     - STEP_DONE
+     - W1C
+     - 0
+     - A load or step took effect
+   * - 3
+     - TSQ_PUSH
+     - W1C
+     - 0
+     - An entry was written to the queue
+   * - 4
+     - TSQ_DROP
+     - W1C
+     - 0
+     - An entry was dropped
+   * - 5
+     - STROBE_DISARM
+     - W1C
+     - 0
+     - A load or step disarmed the strobe
+   * - 6
+     - LOCK_LOST
+     - W1C
+     - 0
+     - A follower lost lock
+   * - 7
+     - PPS
+     - W1C
+     - 0
+     - A second boundary passed
+   * - 8
+     - EVENT
+     - W1C
+     - 0
+     - An event input was captured
+
+.. list-table:: PORT_STATUS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 7:0
+     - RX_READY
+     - RO
+     - 0
+     - Receive domain of port p is out of reset (bit p)
+   * - 15:8
+     - RX_LOCKED
+     - RO
+     - 0
+     - Follower of port p is locked (bit 8+p)
+   * - 23:16
+     - RX_VALID
+     - RO
+     - 0
+     - Ingress settings of port p are valid (bit 16+p)
+
+.. list-table:: RX_DROPPED fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 7:0
+     - PORT
+     - W1C
+     - 0
+     - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings
+
+The settings shadow and commit registers are listed below. Writes to any of them while SET_COMMIT.BUSY is
+set are refused.
+
+.. list-table:: Settings registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x020
+     - SET_PORT
+     - RW
+     - 0x0
+     - Port that the next commit updates
+   * - 0x024
+     - SET_TX_LATENCY
+     - RW
+     - 0x0
+     - Egress latency
+   * - 0x028
+     - SET_RX_LATENCY
+     - RW
+     - 0x0
+     - Ingress latency
+   * - 0x02C
+     - SET_ASYMMETRY
+     - RW
+     - 0x0
+     - delayAsymmetry
+   * - 0x030
+     - SET_TX_ACTIONS
+     - RW
+     - 0x0
+     - Egress actions
+   * - 0x034
+     - SET_RX_ACTIONS
+     - RW
+     - 0x0
+     - Ingress actions
+   * - 0x038
+     - SET_COMMIT
+     - RW
+     - 0x0
+     - Commit control
+
+.. list-table:: SET_PORT fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 2:0
+     - PORT
+     - RW
+     - 0
+     - Port number. A commit with PORT ≥ NUM_PORTS is refused
+
+.. list-table:: SET_TX_LATENCY fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 23:0
+     - LATENCY
+     - RW
+     - 0
+     - Egress latency L in 2^-16 ns
+
+.. list-table:: SET_RX_LATENCY fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 23:0
+     - LATENCY
+     - RW
+     - 0
+     - Ingress latency L in 2^-16 ns
+
+.. list-table:: SET_ASYMMETRY fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 27:0
+     - ASYMMETRY
+     - RW
+     - 0
+     - Signed delayAsymmetry in 2^-16 ns. Reads sign-extended to 32 bits
+
+.. list-table:: SET_TX_ACTIONS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 3:0
+     - TYPE0
+     - RW
+     - 0
+     - Action for messageType 0 (Sync)
+   * - 7:4
+     - TYPE1
+     - RW
+     - 0
+     - Action for messageType 1 (Delay_Req)
+   * - 11:8
+     - TYPE2
+     - RW
+     - 0
+     - Action for messageType 2 (Pdelay_Req)
+   * - 15:12
+     - TYPE3
+     - RW
+     - 0
+     - Action for messageType 3 (Pdelay_Resp)
+
+.. list-table:: SET_RX_ACTIONS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 3:0
+     - TYPE0
+     - RW
+     - 0
+     - Action for messageType 0 (Sync)
+   * - 7:4
+     - TYPE1
+     - RW
+     - 0
+     - Action for messageType 1 (Delay_Req)
+   * - 11:8
+     - TYPE2
+     - RW
+     - 0
+     - Action for messageType 2 (Pdelay_Req)
+   * - 15:12
+     - TYPE3
+     - RW
+     - 0
+     - Action for messageType 3 (Pdelay_Resp)
+
+.. list-table:: SET_COMMIT fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - GO_BUSY
+     - RW
+     - 0
+     - Write 1 to commit the shadow to SET_PORT. Reads 1 while the commit is in progress
+
+The time-of-day clock registers are listed below.
+
+.. list-table:: PHC registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x100
+     - PHC_CMD
+     - WO
+     - 0x0
+     - Commands
+   * - 0x104
+     - PHC_STATUS
+     - RO
+     - 0x0
+     - Command and slew state
+   * - 0x108
+     - PHC_INCR_FRAC
+     - RW
+     - 0x8F5C28F6
+     - Staged increment fraction in 2^-32 ns
+   * - 0x10C
+     - PHC_INCR_NS
+     - RW
+     - 0x2
+     - Increment nanoseconds. A write applies {NS, PHC_INCR_FRAC}
+   * - 0x110
+     - PHC_SEC_HI
+     - RW
+     - 0x0
+     - Shadow seconds 47:32
+   * - 0x114
+     - PHC_SEC_LO
+     - RW
+     - 0x0
+     - Shadow seconds 31:0
+   * - 0x118
+     - PHC_NSEC
+     - RW
+     - 0x0
+     - Shadow nanoseconds
+   * - 0x11C
+     - PHC_RES_HI
+     - RO
+     - 0x0
+     - Captured residence counter 63:32
+   * - 0x120
+     - PHC_RES_LO
+     - RO
+     - 0x0
+     - Captured residence counter 31:0
+   * - 0x124
+     - PHC_SLEW_TOTAL
+     - RW
+     - 0x0
+     - Slew total, signed nanoseconds
+   * - 0x128
+     - PHC_SLEW_RATE
+     - RW
+     - 0x0
+     - Slew limit per cycle
+
+.. list-table:: PHC_CMD fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - CAPTURE
+     - WO
+     - 0
+     - Copy the time of day and residence counter into the shadows
+   * - 1
+     - LOAD
+     - WO
+     - 0
+     - Load the shadow time into the time of day
+   * - 2
+     - STEP
+     - WO
+     - 0
+     - Add the shadow time to the time of day
+   * - 3
+     - SLEW
+     - WO
+     - 0
+     - Start a slew of PHC_SLEW_TOTAL
+
+.. list-table:: PHC_STATUS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - PENDING
+     - RO
+     - 0
+     - A load or step is waiting
+   * - 1
+     - SLEW_ACTIVE
+     - RO
+     - 0
+     - A slew remainder is not zero
+   * - 5:4
+     - EPOCH
+     - RO
+     - 0
+     - Step epoch, binary
+
+.. list-table:: PHC_INCR_NS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 1:0
+     - NS
+     - RW
+     - 2
+     - Increment nanoseconds
+
+.. list-table:: PHC_SEC_HI fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - SEC
+     - RW
+     - 0
+     - Shadow seconds 47:32
+
+.. list-table:: PHC_NSEC fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 29:0
+     - NSEC
+     - RW
+     - 0
+     - Shadow nanoseconds
+
+.. list-table:: PHC_SLEW_RATE fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 30:0
+     - RATE
+     - RW
+     - 0
+     - Largest slew amount per cycle in 2^-32 ns
+
+A PHC write is refused in the cases below:
+
+* a PHC_CMD write with more than one command bit set;
+* LOAD or STEP while a load or step is pending;
+* CAPTURE, or a write to PHC_SEC_HI, PHC_SEC_LO or PHC_NSEC, while a load or step is pending;
+* LOAD or STEP with shadow nanoseconds of 10^9 or more.
+
+A SLEW while a slew runs replaces the remainder.
+
+The follower registers are listed below.
+
+.. list-table:: Follower registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x140
+     - TF_GAIN
+     - RW
+     - 0x0
+     - Loop gains
+   * - 0x144
+     - TF_LOCK_BOUND
+     - RW
+     - 0x0
+     - Lock bound in 2^-16 ns
+   * - 0x148
+     - TF_LOCK_COUNT
+     - RW
+     - 0x0
+     - Lock count in cycles
+
+.. list-table:: TF_GAIN fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 4:0
+     - KP_SHIFT
+     - RW
+     - 0
+     - Proportional gain 2^-KP_SHIFT
+   * - 12:8
+     - KI_SHIFT
+     - RW
+     - 0
+     - Integral gain 2^-KI_SHIFT
+
+.. list-table:: TF_LOCK_BOUND fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - BOUND
+     - RW
+     - 0
+     - Lock bound
+
+.. list-table:: TF_LOCK_COUNT fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - COUNT
+     - RW
+     - 0
+     - Lock count
+
+The queue registers are listed below. A read of TSQ_TAG pops the head entry and latches its time word into
+TSQ_TIME, so the tag and the time read by one software sequence always belong to one entry. A read of
+TSQ_TAG on an empty queue returns zero with PSLVERR and pops nothing.
+
+.. list-table:: Queue registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x180
+     - TSQ_STATUS
+     - RO
+     - 0x0
+     - Queue fill
+   * - 0x184
+     - TSQ_TAG
+     - RO
+     - 0x0
+     - Head entry tag, read pops
+   * - 0x188
+     - TSQ_TIME
+     - RO
+     - 0x0
+     - Time word of the entry whose tag was read last
+   * - 0x18C
+     - TSQ_DROPS
+     - RO
+     - 0x0
+     - Dropped entries
+
+.. list-table:: TSQ_STATUS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 6:0
+     - COUNT
+     - RO
+     - 0
+     - Entries in the queue
+
+.. list-table:: TSQ_TAG fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - SEQ_ID
+     - RO
+     - 0
+     - sequenceId
+   * - 23:16
+     - DOMAIN
+     - RO
+     - 0
+     - domainNumber
+   * - 25:24
+     - TYPE
+     - RO
+     - 0
+     - messageType bits 1:0
+   * - 26
+     - DIR
+     - RO
+     - 0
+     - 1 for ingress
+   * - 29:27
+     - PORT
+     - RO
+     - 0
+     - Port, or event input for an event entry
+   * - 30
+     - KIND
+     - RO
+     - 0
+     - 1 for an event entry
+   * - 31
+     - STEP
+     - RO
+     - 0
+     - A step or load happened between arrival and queue intake
+
+.. list-table:: TSQ_TIME fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 29:0
+     - NSEC
+     - RO
+     - 0
+     - Nanoseconds
+   * - 31:30
+     - SEC
+     - RO
+     - 0
+     - Seconds bits 1:0
+
+The event registers are listed below.
+
+.. list-table:: Event registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x1C0
+     - PPS_WIDTH
+     - RW
+     - 0x0
+     - 1PPS pulse width in core cycles
+   * - 0x1C4
+     - STROBE_SEC
+     - RW
+     - 0x0
+     - Strobe start seconds 31:0
+   * - 0x1C8
+     - STROBE_NSEC
+     - RW
+     - 0x0
+     - Strobe start nanoseconds
+   * - 0x1CC
+     - STROBE_PERIOD
+     - RW
+     - 0x0
+     - Strobe period in nanoseconds
+   * - 0x1D0
+     - STROBE_CTRL
+     - RW
+     - 0x0
+     - Strobe arm
+   * - 0x1D4
+     - EVENT_CTRL
+     - RW
+     - 0x0
+     - Event input enables and edges
+
+.. list-table:: PPS_WIDTH fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 15:0
+     - WIDTH
+     - RW
+     - 0
+     - Pulse width in core cycles
+
+.. list-table:: STROBE_NSEC fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 29:0
+     - NSEC
+     - RW
+     - 0
+     - Start nanoseconds
+
+.. list-table:: STROBE_PERIOD fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 29:0
+     - PERIOD
+     - RW
+     - 0
+     - Period in nanoseconds
+
+.. list-table:: STROBE_CTRL fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - ARM
+     - RW
+     - 0
+     - Write 1 to arm. Reads 1 while armed
+
+.. list-table:: EVENT_CTRL fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0
+     - EVENT0_EN
+     - RW
+     - 0
+     - Capture event input 0
+   * - 1
+     - EVENT1_EN
+     - RW
+     - 0
+     - Capture event input 1
+   * - 2
+     - EVENT0_FALL
+     - RW
+     - 0
+     - Capture input 0 on its falling edge
+   * - 3
+     - EVENT1_FALL
+     - RW
+     - 0
+     - Capture input 1 on its falling edge
+
+The per-port counters are listed below, where p is the port number.
+
+.. list-table:: Counter registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x400 + 16*p
+     - CNT_EDITED
+     - RO
+     - 0x0
+     - Edited frames of port p
+   * - 0x404 + 16*p
+     - CNT_SKIPPED
+     - RO
+     - 0x0
+     - Skipped frames of port p
+   * - 0x408 + 16*p
+     - CNT_ERRORED
+     - RO
+     - 0x0
+     - Errored frames of port p
+
+Concurrent requests
+===================
+
+Requests that meet on one register or resource have the outcomes below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Commit in progress and a shadow write
+     - The write is refused with PSLVERR, and the shadow is unchanged
+   * - Commit in progress and a second commit
+     - Refused with PSLVERR
+   * - Commit and a receive reset of that port
+     - The ingress part is dropped at once with RX_DROPPED, the egress part is applied
+   * - Load or step pending and another load or step
+     - The second is refused with PSLVERR
+   * - Load or step pending and a capture or shadow write
+     - Refused with PSLVERR, because the pending command still needs the shadow
+   * - Two loads or steps within 64 cycles
+     - The second takes effect 64 cycles after the first
+   * - Increment write and a load or step
+     - The effect edge adds the increment in force at that edge, as every other edge does
+   * - Slew running and a load or step
+     - Both apply, the slew continues with its remainder
+   * - Hardware event and a W1C write to the same status bit
+     - The bit stays set
+   * - Queue push and a TSQ_TAG read
+     - The read pops the head as it was before the push. An empty queue gains the entry after the read
+   * - Frame sample and a commit to that port
+     - The frame uses the settings active in its sample cycle, either old or new, never a mixture
+   * - Ingress entries of several ports at the queue intake
+     - Mailboxes are served before egress and event entries, so four ports lose no entry at line rate while
+       the queue has room
