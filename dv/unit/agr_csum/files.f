@@ -1,0 +1,3 @@
+rtl/agr_pkg.sv
+rtl/agr_csum.sv
+dv/unit/agr_csum/tb_agr_csum.sv

@@ -1,0 +1,465 @@
+// ============================================================================
+// tb_agr_csum.sv: UDP/IPv4 PTP frames against a full checksum
+// ============================================================================
+module tb_agr_csum;
+  import agr_pkg::*;
+
+  localparam int FRAMES = 600;
+  localparam int PREAMBLE_BYTES = 7;
+  localparam int FCS_BYTES = 4;
+  localparam int ETH_HEADER = 14;
+  localparam int VLAN_BYTES = 4;
+  localparam int UDP_HEADER = 8;
+  localparam int UDP_CSUM = 6;
+  localparam int PAD_MAX = 20;
+  localparam int MAX_REPORTS = 10;
+  localparam int WIDX_LAST = 255;
+
+  typedef byte unsigned bytes_t[$];
+
+  typedef enum int {
+    CASE_NORMAL,
+    CASE_RX_ZERO,
+    CASE_RESULT_ZERO,
+    CASE_NOT_IPV4
+  } case_e;
+
+  typedef struct {
+    int          start_word;
+    int          start_lane;
+    frame_desc_t desc;
+    logic        corr_en;
+    logic        flags_clr;
+    logic        origin_en;
+    logic        cancel;
+    corr_t       corr_new;
+    tod_ns_t     origin_new;
+    int          ready_word;
+    logic        expect_write;
+    logic [15:0] expect_value;
+    int          writes;
+  } frame_t;
+
+  // ==========================================================================
+  // Unit
+  // ==========================================================================
+  logic               clk;
+  logic               rst_n;
+  gmii_word_t  [ 5:1] line;
+  widx_t              out_widx;
+  logic               out_data;
+  logic               out_sof;
+  frame_desc_t        desc;
+  logic               corr_en;
+  corr_t              corr_new;
+  logic               flags_clr;
+  logic               origin_en;
+  tod_ns_t            origin_new;
+  logic               cancel;
+  logic               csum_write;
+  logic        [15:0] csum_value;
+
+  agr_csum dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_line      (line),
+      .i_out_widx  (out_widx),
+      .i_out_data  (out_data),
+      .i_out_sof   (out_sof),
+      .i_desc      (desc),
+      .i_corr_en   (corr_en),
+      .i_corr_new  (corr_new),
+      .i_flags_clr (flags_clr),
+      .i_origin_en (origin_en),
+      .i_origin_new(origin_new),
+      .i_cancel    (cancel),
+      .o_csum_write(csum_write),
+      .o_csum_value(csum_value)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  int unsigned rng_state;
+
+  function automatic int unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'(next_random() % unsigned'(high - low + 1));
+  endfunction
+
+  // ==========================================================================
+  // Reference checksum
+  // ==========================================================================
+  function automatic logic [15:0] ones_sum(bytes_t data);
+    logic [31:0] total;
+    total = 0;
+    for (int index = 0; index < data.size(); index += 2) begin
+      total += 32'({data[index], index + 1 < data.size() ? data[index+1] : 8'h00});
+    end
+    while (total[31:16] != 0) total = 32'(total[15:0]) + 32'(total[31:16]);
+    return total[15:0];
+  endfunction
+
+  // pseudo-header, UDP header with the checksum field cleared, payload
+  function automatic logic [15:0] udp_sum(bytes_t frame, int ip_offset, int udp_offset);
+    bytes_t data;
+    int     udp_length;
+    udp_length = int'({frame[udp_offset+4], frame[udp_offset+5]});
+    for (int index = 12; index < 20; index++) data.push_back(frame[ip_offset+index]);
+    data.push_back(8'h00);
+    data.push_back(IP_PROTO_UDP);
+    data.push_back(frame[udp_offset+4]);
+    data.push_back(frame[udp_offset+5]);
+    for (int index = 0; index < udp_length; index++) begin
+      data.push_back(index inside {UDP_CSUM, UDP_CSUM + 1} ? 8'h00 : frame[udp_offset+index]);
+    end
+    return ones_sum(data);
+  endfunction
+
+  function automatic logic [15:0] udp_checksum(bytes_t frame, int ip_offset, int udp_offset);
+    logic [15:0] value;
+    value = ~udp_sum(frame, ip_offset, udp_offset);
+    return value == 16'h0000 ? 16'hFFFF : value;
+  endfunction
+
+  // ==========================================================================
+  // Byte stream
+  // ==========================================================================
+  byte unsigned stream_data   [$];
+  bit           stream_ctrl   [$];
+  frame_t       frames        [$];
+
+  // coverage
+  int           csum_lanes    [8];
+  int           vlan_seen     [3];
+  int           start_seen    [2];
+  int           case_seen     [4];
+  int           option_frames;
+
+  function automatic void push_byte(bit ctrl, byte unsigned value);
+    stream_ctrl.push_back(ctrl);
+    stream_data.push_back(value);
+  endfunction
+
+  function automatic void push_frame();
+    frame_t        frame;
+    bytes_t        data;
+    case_e         kind;
+    int            vlans;
+    int            shift;
+    int            ihl;
+    int            ip_offset;
+    int            udp_offset;
+    int            ptp_offset;
+    int            pad;
+    int            udp_length;
+    int            ip_length;
+    int            line_base;
+    logic   [15:0] csum_old;
+    logic   [15:0] fill;
+
+    // gap, then a start in lane 0 or lane 4
+    while (stream_ctrl.size() % 4 != 0) push_byte(1'b1, CH_IDLE);
+    for (int group = pick(1, 4); group > 0; group--) repeat (4) push_byte(1'b1, CH_IDLE);
+    frame.start_lane = stream_ctrl.size() % 8;
+    frame.start_word = stream_ctrl.size() / 8;
+
+    if (pick(0, 9) < 6) kind = CASE_NORMAL;
+    else kind = case_e'(pick(1, 3));
+    vlans = pick(0, 2);
+    if (pick(0, 4) == 0) shift = 2;
+    else shift = 0;
+    if (pick(0, 2) == 0) ihl = pick(6, 15);
+    else ihl = 5;
+    if (kind == CASE_RESULT_ZERO) pad = 2 * pick(1, PAD_MAX / 2);
+    else pad = pick(0, PAD_MAX);
+    ip_offset  = ETH_HEADER + VLAN_BYTES * vlans + shift;
+    udp_offset = ip_offset + 4 * ihl;
+    ptp_offset = udp_offset + UDP_HEADER;
+    udp_length = UDP_HEADER + PTP_MIN_LENGTH + pad;
+    ip_length  = 4 * ihl + udp_length;
+
+    // Ethernet and VLAN tags
+    repeat (12) data.push_back(8'(next_random()));
+    for (int tag = 0; tag < vlans; tag++) begin
+      data.push_back(tag == 0 && vlans == 2 ? ETH_QINQ[15:8] : ETH_VLAN[15:8]);
+      data.push_back(tag == 0 && vlans == 2 ? ETH_QINQ[7:0] : ETH_VLAN[7:0]);
+      repeat (2) data.push_back(8'(next_random()));
+    end
+    data.push_back(ETH_IPV4[15:8]);
+    data.push_back(ETH_IPV4[7:0]);
+
+    // two bytes of shim move the checksum to lanes 2 and 6, which IPv4 alone never reaches
+    repeat (shift) data.push_back(8'(next_random()));
+
+    // IPv4 header with options
+    data.push_back(8'h40 | 8'(ihl));
+    data.push_back(8'(next_random()));
+    data.push_back(8'(ip_length >> 8));
+    data.push_back(8'(ip_length));
+    repeat (2) data.push_back(8'(next_random()));
+    repeat (2) data.push_back(8'h00);
+    data.push_back(8'(pick(1, 255)));
+    data.push_back(IP_PROTO_UDP);
+    repeat (2) data.push_back(8'h00);
+    repeat (8 + 4 * (ihl - 5)) data.push_back(8'(next_random()));
+
+    // UDP header
+    repeat (2) data.push_back(8'(next_random()));
+    data.push_back(UDP_PTP_EVENT[15:8]);
+    data.push_back(UDP_PTP_EVENT[7:0]);
+    data.push_back(8'(udp_length >> 8));
+    data.push_back(8'(udp_length));
+    repeat (2) data.push_back(8'h00);
+
+    // PTP header, old originTimestamp zero when it is inserted
+    frame.corr_en   = pick(0, 3) != 0;
+    frame.flags_clr = pick(0, 1) == 1;
+    frame.origin_en = pick(0, 1) == 1;
+    frame.cancel    = pick(0, 9) == 0;
+    data.push_back(8'(pick(0, 3)));
+    data.push_back(8'h02);
+    data.push_back(8'(PTP_MIN_LENGTH >> 8));
+    data.push_back(8'(PTP_MIN_LENGTH));
+    repeat (PTP_ORIGIN - PTP_DOMAIN) data.push_back(8'(next_random()));
+    for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
+      if (frame.origin_en) data.push_back(8'h00);
+      else data.push_back(8'(next_random()));
+    end
+    repeat (pad) data.push_back(8'(next_random()));
+
+    // new field values
+    frame.corr_new = {next_random(), next_random()};
+    frame.origin_new.sec = {16'(next_random()), next_random()};
+    frame.origin_new.nsec = nsec_t'(next_random() % 32'(NSEC_PER_SEC));
+
+    // a fill word after the PTP header steers the new checksum to zero
+    if (kind == CASE_RESULT_ZERO) begin
+      bytes_t edited;
+      data[ptp_offset+PTP_MIN_LENGTH] = 8'h00;
+      data[ptp_offset+PTP_MIN_LENGTH+1] = 8'h00;
+      edited = apply_edits(data, frame, ptp_offset);
+      fill = ~udp_sum(edited, ip_offset, udp_offset);
+      data[ptp_offset+PTP_MIN_LENGTH] = fill[15:8];
+      data[ptp_offset+PTP_MIN_LENGTH+1] = fill[7:0];
+    end
+
+    csum_old = kind == CASE_RX_ZERO ? 16'h0000 : udp_checksum(data, ip_offset, udp_offset);
+    data[udp_offset+UDP_CSUM] = csum_old[15:8];
+    data[udp_offset+UDP_CSUM+1] = csum_old[7:0];
+
+    // descriptor as the parser gives it
+    line_base = frame.start_lane == 4 ? 4 : 0;
+    frame.desc = '0;
+    frame.desc.cls = kind == CASE_NOT_IPV4 ? class_e'(pick(0, 1)) : CLASS_IPV4;
+    frame.desc.msg_type = 4'(data[ptp_offset] & 8'h0F);
+    frame.desc.ptp_off = 8'(ptp_offset + line_base);
+    frame.desc.csum_off = loff_t'(udp_offset + UDP_CSUM + line_base);
+    frame.desc.csum_zero = csum_old == 16'h0000;
+
+    // new values are ready from the cycle after the last correction byte is in R1
+    frame.ready_word = frame.start_word + 1 + (ptp_offset + PTP_CORR + PTP_CORR_BYTES - 1 + line_base) / 8 - 3;
+
+    frame.expect_write = frame.desc.cls == CLASS_IPV4 && !frame.desc.csum_zero && !frame.cancel &&
+        (frame.corr_en || frame.flags_clr || frame.origin_en);
+    frame.expect_value = udp_checksum(apply_edits(data, frame, ptp_offset), ip_offset, udp_offset);
+    if (kind == CASE_RESULT_ZERO && frame.expect_value != 16'hFFFF) begin
+      $fatal(1, "fill word did not steer the checksum to zero");
+    end
+    frame.writes = 0;
+    frames.push_back(frame);
+
+    if (frame.expect_write) csum_lanes[frame.desc.csum_off[2:0]]++;
+    vlan_seen[vlans]++;
+    start_seen[frame.start_lane/4]++;
+    case_seen[kind]++;
+    option_frames += ihl > 5 ? 1 : 0;
+
+    // start, preamble, frame, FCS, terminate
+    push_byte(1'b1, CH_START);
+    repeat (PREAMBLE_BYTES - 1) push_byte(1'b0, PREAMBLE);
+    push_byte(1'b0, SFD);
+    foreach (data[index]) push_byte(1'b0, data[index]);
+    repeat (FCS_BYTES) push_byte(1'b0, 8'(next_random()));
+    push_byte(1'b1, CH_TERM);
+  endfunction
+
+  function automatic bytes_t apply_edits(bytes_t data, frame_t frame, int ptp_offset);
+    bytes_t edited;
+    logic [79:0] origin;
+    edited = data;
+    origin = {frame.origin_new.sec, 2'b00, frame.origin_new.nsec};
+    if (frame.flags_clr) edited[ptp_offset+PTP_FLAGS] &= ~(8'(1) << TWO_STEP_BIT);
+    if (frame.corr_en) begin
+      for (int index = 0; index < PTP_CORR_BYTES; index++) begin
+        edited[ptp_offset+PTP_CORR+index] = frame.corr_new[63-8*index-:8];
+      end
+    end
+    if (frame.origin_en) begin
+      for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
+        edited[ptp_offset+PTP_ORIGIN+index] = origin[79-8*index-:8];
+      end
+    end
+    return edited;
+  endfunction
+
+  // ==========================================================================
+  // Words
+  // ==========================================================================
+  function automatic gmii_word_t stream_word(int word);
+    gmii_word_t result;
+    result = GMII_IDLE;
+    if (8 * word + 7 < stream_ctrl.size()) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        result.ctrl[lane] = stream_ctrl[8*word+lane];
+        result.data[8*lane+:8] = stream_data[8*word+lane];
+      end
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+  int         seed;
+  int         words;
+  int         errors;
+  int         current;
+  int         term_word;
+  gmii_word_t word_now;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9E37_79B9 ^ seed;
+    if (rng_state == 0) rng_state = 1;
+    errors = 0;
+    option_frames = 0;
+
+    // reference self-check on the example of RFC 1071
+    if (ones_sum('{8'h00, 8'h01, 8'hF2, 8'h03, 8'hF4, 8'hF5, 8'hF6, 8'hF7}) != 16'hDDF2) begin
+      $fatal(1, "reference ones' complement sum is wrong");
+    end
+
+    repeat (16) push_byte(1'b1, CH_IDLE);
+    for (int frame = 0; frame < FRAMES; frame++) push_frame();
+    while (stream_ctrl.size() % 8 != 0) push_byte(1'b1, CH_IDLE);
+    repeat (64) push_byte(1'b1, CH_IDLE);
+    words      = stream_ctrl.size() / 8;
+
+    rst_n      = 1'b0;
+    line       = {5{GMII_IDLE}};
+    out_widx   = '0;
+    out_data   = 1'b0;
+    out_sof    = 1'b0;
+    desc       = '0;
+    corr_en    = 1'b0;
+    corr_new   = '0;
+    flags_clr  = 1'b0;
+    origin_en  = 1'b0;
+    origin_new = '0;
+    cancel     = 1'b0;
+    current    = -1;
+    term_word  = -1;
+    repeat (4) @(posedge clk);
+
+    for (int word = 0; word < words; word++) begin
+      @(negedge clk);
+      rst_n = 1'b1;
+      for (int stage = 1; stage <= 5; stage++) line[stage] = stream_word(word + 5 - stage);
+      word_now = line[5];
+
+      // R5 tracking: start, data words, index
+      out_sof = (word_now.ctrl[0] && word_now.data[7:0] == CH_START) ||
+          (word_now.ctrl[4] && word_now.data[39:32] == CH_START);
+      out_data = current >= 0 && word > frames[current].start_word && word <= term_word;
+      if (current >= 0 && out_data) begin
+        out_widx = widx_t'(word - frames[current].start_word - 1 > WIDX_LAST ? WIDX_LAST :
+                           word - frames[current].start_word - 1);
+      end
+      if (out_sof) begin
+        current++;
+        term_word = words;
+        out_widx  = '0;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (current >= 0 && word_now.ctrl[lane] && word_now.data[8*lane+:8] == CH_TERM &&
+            word > frames[current].start_word) begin
+          term_word = word;
+          out_data  = 1'b1;
+        end
+      end
+
+      // leaving frame: descriptor, enables, new values once ready
+      if (current >= 0) begin
+        desc      = frames[current].desc;
+        corr_en   = frames[current].corr_en;
+        flags_clr = frames[current].flags_clr;
+        origin_en = frames[current].origin_en;
+        cancel    = frames[current].cancel;
+        if (word >= frames[current].ready_word) begin
+          corr_new   = frames[current].corr_new;
+          origin_new = frames[current].origin_new;
+        end else begin
+          corr_new   = {next_random(), next_random()};
+          origin_new = tod_ns_t'({next_random(), next_random(), next_random()});
+        end
+      end
+
+      #2;
+      if (csum_write) begin
+        if (current < 0 || !frames[current].expect_write) begin
+          if (errors < MAX_REPORTS)
+            $error("word %0d: checksum written in a frame without edits", word);
+          errors++;
+        end else begin
+          frames[current].writes++;
+          if (!out_data || int'(out_widx) != int'(frames[current].desc.csum_off[LOFF_W-1:3]) ||
+              csum_value != frames[current].expect_value) begin
+            if (errors < MAX_REPORTS) begin
+              $error("frame %0d: checksum %04x at word index %0d, expected %04x at %0d", current,
+                     csum_value, out_widx, frames[current].expect_value,
+                     frames[current].desc.csum_off >> 3);
+            end
+            errors++;
+          end
+        end
+      end
+    end
+
+    foreach (frames[index]) begin
+      if (frames[index].writes != int'(frames[index].expect_write)) begin
+        if (errors < MAX_REPORTS) begin
+          $error("frame %0d: %0d checksum writes, expected %0d", index, frames[index].writes,
+                 frames[index].expect_write);
+        end
+        errors++;
+      end
+    end
+
+    // coverage of the layouts and cases
+    for (int lane = 0; lane < LANES; lane += 2) begin
+      if (csum_lanes[lane] == 0) begin
+        $error("no checksum written in lane %0d", lane);
+        errors++;
+      end
+    end
+    foreach (vlan_seen[index]) if (vlan_seen[index] == 0) errors++;
+    foreach (start_seen[index]) if (start_seen[index] == 0) errors++;
+    foreach (case_seen[index]) if (case_seen[index] == 0) errors++;
+    if (option_frames == 0) errors++;
+
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED tb_agr_csum");
+    $finish;
+  end
+
+endmodule
