@@ -1,0 +1,35 @@
+# ============================================================================
+# tools.mk: team tool commands and their recipes
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Commands
+# ----------------------------------------------------------------------------
+SIM       ?= poppy sim
+VERILATE  ?= poppy verilate
+VERILATOR ?= verilator
+SYNTH     ?= gatesyn
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	$(PYTHON) tools/elab.py --synth "$(SYNTH)" --top $(TOP) \
+	  --file-list $(RTL_LIST) --out $(BUILD)/elab
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+synth:
+	@mkdir -p $(BUILD)/synth
+	@for lib in $(SLOW_LIBS); do \
+	  test -f $$lib || { echo "synth: library $$lib is missing"; exit 1; }; \
+	done
+	$(SYNTH) tools/synth.tcl top=$(TOP) list=$(RTL_LIST) sdc=$(SDC) \
+	  out=$(BUILD)/synth "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE)" \
+	  "keep=$(SYNTH_BLOCKS)" threads=$(NPROC) \
+	  > $(BUILD)/synth/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
+	$(PYTHON) tools/synth_report.py $(BUILD)/synth/cells.txt --top $(TOP) \
+	  > $(BUILD)/synth/blocks.txt
+	@cat $(BUILD)/synth/blocks.txt $(BUILD)/synth/results.txt
