@@ -1,0 +1,92 @@
+# ============================================================================
+# Makefile: lint, tests, elaboration and synthesis
+# ============================================================================
+
+TOP      := agr_top
+RTL_LIST := rtl/agr.f
+SDC      := syn/agr_top.sdc
+BUILD    := build
+NPROC    := $(shell nproc)
+PYTHON   ?= python3
+SLANG    ?= slang
+
+.DEFAULT_GOAL := all
+.PHONY: all lint test elab synth mutants clean
+
+all: lint test elab
+
+include tools/tools.mk
+-include dv/top/model/model.mk
+-include dv/top/top.mk
+
+# ----------------------------------------------------------------------------
+# Shipped builds
+# ----------------------------------------------------------------------------
+BUILDS         := default ports1 ports8 vlan0 tsq8 tsq64
+PARAMS_default :=
+PARAMS_ports1  := NUM_PORTS=1
+PARAMS_ports8  := NUM_PORTS=8
+PARAMS_vlan0   := MAX_VLAN=0
+PARAMS_tsq8    := TSQ_DEPTH=8
+PARAMS_tsq64   := TSQ_DEPTH=64
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
+LINT_RUNS      := lint-list $(LINT_VERILATOR) $(LINT_SLANG)
+
+.PHONY: lint-all $(LINT_RUNS)
+
+lint:
+	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target lint-all
+
+lint-all: $(LINT_RUNS)
+
+# every RTL source must be on the file list
+lint-list:
+	@missing=$$(for file in rtl/*.sv; do \
+	  [ -e "$$file" ] || continue; \
+	  grep -qxF "$$file" $(RTL_LIST) || echo "$$file"; done); \
+	if [ -n "$$missing" ]; then echo "not in $(RTL_LIST): $$missing"; exit 1; fi
+
+$(LINT_VERILATOR): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*)) lint/verilator.vlt -f $(RTL_LIST)
+
+$(LINT_SLANG): lint-slang-%:
+	$(SLANG) --quiet --top $(TOP) $(addprefix -G ,$(PARAMS_$*)) -f $(RTL_LIST)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --make "$(MAKE)" --jobs $(NPROC)
+
+# prints a make variable, for the test runner
+print-%:
+	@printf '%s\n' $($*)
+
+# ----------------------------------------------------------------------------
+# Synthesis settings
+# ----------------------------------------------------------------------------
+FLOW_HOME    ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SLOW_LIBS    := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
+                  AO_RVT_SS_nldm_211120.lib.gz \
+                  INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz \
+                  SEQ_RVT_SS_nldm_220123.lib \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_BLOCKS := agr_path agr_phc agr_regs agr_rxcfg agr_tfollow agr_tsq agr_event
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --make "$(MAKE)" --jobs $(NPROC)
+
+clean:
+	rm -rf $(BUILD)
