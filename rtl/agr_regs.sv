@@ -1,0 +1,651 @@
+// ============================================================================
+// agr_regs.sv: APB4 register file, settings commit and counters
+// ============================================================================
+module agr_regs
+  import agr_pkg::*;
+#(
+    parameter int NUM_PORTS = 4,
+    parameter int MAX_VLAN  = 2,
+    parameter int TSQ_DEPTH = 32
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_psel,
+    input  logic                                 i_penable,
+    input  logic                                 i_pwrite,
+    input  logic           [REG_ADDR_W-1:0]      i_paddr,
+    input  logic           [          31:0]      i_pwdata,
+    input  logic           [           3:0]      i_pstrb,
+    input  logic           [           2:0]      i_pprot,
+    output logic                                 o_pready,
+    output logic           [          31:0]      o_prdata,
+    output logic                                 o_pslverr,
+    output reg_req_t                             o_phc_reg,
+    input  logic           [          31:0]      i_phc_rdata,
+    input  logic                                 i_phc_err,
+    output path_settings_t [ NUM_PORTS-1:0]      o_tx_settings,
+    output logic           [ NUM_PORTS-1:0]      o_rx_cfg_req,
+    output logic           [ NUM_PORTS-1:0]      o_rx_cfg_invalid,
+    output path_settings_t                       o_rx_cfg_data,
+    input  logic           [ NUM_PORTS-1:0]      i_rx_cfg_ack,
+    input  logic           [ NUM_PORTS-1:0]      i_rx_ready,
+    input  path_events_t   [ NUM_PORTS-1:0]      i_tx_events,
+    input  logic           [ NUM_PORTS-1:0][2:0] i_rx_event_toggles,
+    input  logic           [ NUM_PORTS-1:0]      i_origin_nonzero,
+    input  logic                                 i_step_pulse,
+    output logic                                 o_irq
+);
+
+  // ==========================================================================
+  // Register offsets
+  // ==========================================================================
+  typedef logic [REG_ADDR_W-1:0] addr_t;
+
+  localparam addr_t ADDR_ID = 12'h000;
+  localparam addr_t ADDR_CONFIG = 12'h004;
+  localparam addr_t ADDR_IRQ_STATUS = 12'h008;
+  localparam addr_t ADDR_IRQ_ENABLE = 12'h00C;
+  localparam addr_t ADDR_PORT_STATUS = 12'h010;
+  localparam addr_t ADDR_RX_DROPPED = 12'h014;
+  localparam addr_t ADDR_SET_PORT = 12'h020;
+  localparam addr_t ADDR_SET_TX_LATENCY = 12'h024;
+  localparam addr_t ADDR_SET_RX_LATENCY = 12'h028;
+  localparam addr_t ADDR_SET_ASYMMETRY = 12'h02C;
+  localparam addr_t ADDR_SET_TX_ACTIONS = 12'h030;
+  localparam addr_t ADDR_SET_RX_ACTIONS = 12'h034;
+  localparam addr_t ADDR_SET_COMMIT = 12'h038;
+  localparam addr_t ADDR_PHC_FIRST = 12'h100;
+  localparam addr_t ADDR_PHC_LAST = 12'h128;
+  localparam addr_t ADDR_TF_GAIN = 12'h140;
+  localparam addr_t ADDR_TF_LOCK_BOUND = 12'h144;
+  localparam addr_t ADDR_TF_LOCK_COUNT = 12'h148;
+  localparam addr_t ADDR_TSQ_STATUS = 12'h180;
+  localparam addr_t ADDR_TSQ_TAG = 12'h184;
+  localparam addr_t ADDR_TSQ_TIME = 12'h188;
+  localparam addr_t ADDR_TSQ_DROPS = 12'h18C;
+  localparam addr_t ADDR_PPS_WIDTH = 12'h1C0;
+  localparam addr_t ADDR_STROBE_SEC = 12'h1C4;
+  localparam addr_t ADDR_STROBE_NSEC = 12'h1C8;
+  localparam addr_t ADDR_STROBE_PERIOD = 12'h1CC;
+  localparam addr_t ADDR_STROBE_CTRL = 12'h1D0;
+  localparam addr_t ADDR_EVENT_CTRL = 12'h1D4;
+  localparam addr_t ADDR_COUNTER_BASE = 12'h400;
+
+  // ==========================================================================
+  // Constants and field widths
+  // ==========================================================================
+  localparam logic [31:0] ID_VALUE = 32'h4147_5231;
+
+  localparam int PORT_W = 3;
+  localparam int ACTIONS_W = EVENT_TYPES * $bits(action_t);
+  localparam int IRQ_W = 9;
+  localparam int TIMER_W = 8;
+  localparam int ACK_STAGES = 2;
+  localparam int READY_STAGES = 2;
+  localparam int TOGGLE_STAGES = READY_STAGES + 1;
+  localparam int SETTLE_W = TOGGLE_STAGES + 1;
+  localparam int COUNTER_W = 32;
+  localparam int COUNTER_KINDS = 3;
+  localparam int STATUS_PORTS_W = 8;
+  localparam int GAIN_SHIFT_W = 5;
+  localparam int EVENT_CTRL_W = 4;
+
+  // interrupt causes
+  localparam int IRQ_COMMIT_DROP = 0;
+  localparam int IRQ_ORIGIN_NONZERO = 1;
+  localparam int IRQ_STEP_DONE = 2;
+
+  // counter kinds in register order
+  localparam int KIND_EDITED = 0;
+  localparam int KIND_SKIPPED = 1;
+  localparam int KIND_ERRORED = 2;
+
+  // ==========================================================================
+  // Access decode
+  // ==========================================================================
+  addr_t addr;
+  logic  access;
+  logic  read_access;
+  logic  write_access;
+  logic  strobe_ok;
+
+  // byte lanes and protection type are ignored
+  logic  unused_inputs;
+  assign unused_inputs = ^{i_paddr[1:0], i_pprot};
+
+  assign addr          = {i_paddr[REG_ADDR_W-1:2], 2'b00};
+  assign access        = i_rst_n & i_psel & i_penable;
+  assign read_access   = access & ~i_pwrite;
+  assign write_access  = access & i_pwrite;
+  assign strobe_ok     = (i_pstrb == 4'hF);
+
+  logic sel_irq_status;
+  logic sel_irq_enable;
+  logic sel_rx_dropped;
+  logic sel_set_port;
+  logic sel_set_tx_latency;
+  logic sel_set_rx_latency;
+  logic sel_set_asymmetry;
+  logic sel_set_tx_actions;
+  logic sel_set_rx_actions;
+  logic sel_set_commit;
+  logic sel_shadow;
+  logic sel_phc;
+  logic sel_tf_gain;
+  logic sel_event_ctrl;
+  logic sel_tsq_tag;
+
+  assign sel_irq_status = (addr == ADDR_IRQ_STATUS);
+  assign sel_irq_enable = (addr == ADDR_IRQ_ENABLE);
+  assign sel_rx_dropped = (addr == ADDR_RX_DROPPED);
+  assign sel_set_port = (addr == ADDR_SET_PORT);
+  assign sel_set_tx_latency = (addr == ADDR_SET_TX_LATENCY);
+  assign sel_set_rx_latency = (addr == ADDR_SET_RX_LATENCY);
+  assign sel_set_asymmetry = (addr == ADDR_SET_ASYMMETRY);
+  assign sel_set_tx_actions = (addr == ADDR_SET_TX_ACTIONS);
+  assign sel_set_rx_actions = (addr == ADDR_SET_RX_ACTIONS);
+  assign sel_set_commit = (addr == ADDR_SET_COMMIT);
+  assign sel_phc = (addr >= ADDR_PHC_FIRST) && (addr <= ADDR_PHC_LAST);
+  assign sel_tf_gain = (addr == ADDR_TF_GAIN);
+  assign sel_event_ctrl = (addr == ADDR_EVENT_CTRL);
+  assign sel_tsq_tag = (addr == ADDR_TSQ_TAG);
+
+  assign sel_shadow = sel_set_port | sel_set_tx_latency | sel_set_rx_latency |
+                      sel_set_asymmetry | sel_set_tx_actions | sel_set_rx_actions;
+
+  // counter window, port in bits 6:4 and kind in bits 3:2
+  localparam int COUNTER_WINDOW_LSB = 7;
+
+  logic              sel_counter_window;
+  logic [PORT_W-1:0] counter_port;
+  logic [       1:0] counter_kind;
+  logic              sel_counter;
+
+  assign sel_counter_window = (addr[REG_ADDR_W-1:COUNTER_WINDOW_LSB] ==
+                               ADDR_COUNTER_BASE[REG_ADDR_W-1:COUNTER_WINDOW_LSB]);
+  assign counter_port = addr[COUNTER_WINDOW_LSB-1:4];
+  assign counter_kind = addr[3:2];
+  assign sel_counter        = sel_counter_window && (32'(counter_port) < NUM_PORTS) &&
+                              (32'(counter_kind) < COUNTER_KINDS);
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_REQUEST,
+    COMMIT_RELEASE
+  } commit_state_e;
+
+  // settings shadow
+  logic           [      PORT_W-1:0]                    set_port_r;
+  latency_t                                             set_tx_latency_r;
+  latency_t                                             set_rx_latency_r;
+  asym_t                                                set_asym_r;
+  action_t        [ EVENT_TYPES-1:0]                    set_tx_actions_r;
+  action_t        [ EVENT_TYPES-1:0]                    set_rx_actions_r;
+
+  // commit
+  commit_state_e                                        commit_state_r;
+  commit_state_e                                        commit_state_nxt;
+  logic           [     TIMER_W-1:0]                    timer_r;
+  logic           [     TIMER_W-1:0]                    timer_nxt;
+  logic                                                 ack_low_seen_r;
+  logic                                                 ack_low_seen_nxt;
+  logic           [   NUM_PORTS-1:0]                    req_r;
+  logic           [   NUM_PORTS-1:0]                    req_nxt;
+  logic           [   NUM_PORTS-1:0]                    invalid_r;
+  logic           [   NUM_PORTS-1:0]                    invalid_nxt;
+  logic           [   NUM_PORTS-1:0]                    rx_valid_r;
+  logic           [   NUM_PORTS-1:0]                    rx_valid_nxt;
+  path_settings_t [   NUM_PORTS-1:0]                    tx_settings_r;
+
+  // status and interrupts
+  logic           [   NUM_PORTS-1:0]                    dropped_r;
+  logic           [   NUM_PORTS-1:0]                    dropped_nxt;
+  logic           [       IRQ_W-1:0]                    irq_status_r;
+  logic           [       IRQ_W-1:0]                    irq_status_nxt;
+  logic           [       IRQ_W-1:0]                    irq_enable_r;
+
+  // crossings
+  logic           [   NUM_PORTS-1:0]                    ack_sync;
+  logic           [   NUM_PORTS-1:0]                    ready_sync;
+  logic           [   NUM_PORTS-1:0]                    ready_prev_r;
+  logic           [   NUM_PORTS-1:0][              2:0] toggle_sync;
+  logic           [   NUM_PORTS-1:0][              2:0] toggle_prev_r;
+  logic           [    SETTLE_W-1:0]                    settle_r;
+
+  // counters
+  counter_t       [   NUM_PORTS-1:0][COUNTER_KINDS-1:0] count_r;
+
+  // configuration of units without their own block yet
+  logic           [GAIN_SHIFT_W-1:0]                    tf_kp_shift_r;
+  logic           [GAIN_SHIFT_W-1:0]                    tf_ki_shift_r;
+  logic           [EVENT_CTRL_W-1:0]                    event_ctrl_r;
+
+  logic                                                 busy;
+  assign busy = (commit_state_r != COMMIT_IDLE);
+
+  // ==========================================================================
+  // Refusals and write enable
+  // ==========================================================================
+  logic [NUM_PORTS-1:0] port_mask;
+  logic                 port_ok;
+  logic                 mapped;
+  logic                 refused;
+  logic                 write_en;
+  logic [         31:0] read_data;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_mask[p] = (set_port_r == PORT_W'(p));
+    end
+  end
+  assign port_ok = |port_mask;
+
+  assign refused = (i_pwrite & ~strobe_ok) |
+                   (i_pwrite & (sel_shadow | sel_set_commit) & busy) |
+                   (i_pwrite & sel_set_commit & i_pwdata[0] & ~port_ok) |
+                   (~i_pwrite & sel_tsq_tag);
+
+  assign write_en = write_access & ~refused;
+
+  // ==========================================================================
+  // Read mux
+  // ==========================================================================
+  always_comb begin
+    mapped    = 1'b1;
+    read_data = '0;
+    unique case (addr)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_CONFIG: begin
+        read_data[3:0]  = 4'(NUM_PORTS);
+        read_data[5:4]  = 2'(MAX_VLAN);
+        read_data[14:8] = 7'(TSQ_DEPTH);
+      end
+      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_r;
+      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_r;
+      ADDR_PORT_STATUS: begin
+        read_data[NUM_PORTS-1:0]               = ready_sync;
+        read_data[2*STATUS_PORTS_W+:NUM_PORTS] = rx_valid_r;
+      end
+      ADDR_RX_DROPPED: read_data[NUM_PORTS-1:0] = dropped_r;
+      ADDR_SET_PORT: read_data[PORT_W-1:0] = set_port_r;
+      ADDR_SET_TX_LATENCY: read_data[LAT_W-1:0] = set_tx_latency_r;
+      ADDR_SET_RX_LATENCY: read_data[LAT_W-1:0] = set_rx_latency_r;
+      ADDR_SET_ASYMMETRY: read_data = 32'(set_asym_r);
+      ADDR_SET_TX_ACTIONS: read_data[ACTIONS_W-1:0] = set_tx_actions_r;
+      ADDR_SET_RX_ACTIONS: read_data[ACTIONS_W-1:0] = set_rx_actions_r;
+      ADDR_SET_COMMIT: read_data[0] = busy;
+      ADDR_TF_GAIN: begin
+        read_data[GAIN_SHIFT_W-1:0] = tf_kp_shift_r;
+        read_data[8+:GAIN_SHIFT_W]  = tf_ki_shift_r;
+      end
+      ADDR_EVENT_CTRL: read_data[EVENT_CTRL_W-1:0] = event_ctrl_r;
+      // unbuilt units read as after reset
+      ADDR_TF_LOCK_BOUND, ADDR_TF_LOCK_COUNT, ADDR_TSQ_STATUS, ADDR_TSQ_TAG,
+      ADDR_TSQ_TIME, ADDR_TSQ_DROPS, ADDR_PPS_WIDTH, ADDR_STROBE_SEC,
+      ADDR_STROBE_NSEC, ADDR_STROBE_PERIOD, ADDR_STROBE_CTRL:
+      read_data = '0;
+      default: begin
+        if (sel_phc) begin
+          read_data = i_phc_rdata;
+        end else if (sel_counter) begin
+          read_data = count_r[counter_port][counter_kind];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign o_pready  = i_rst_n;
+  assign o_prdata  = read_access ? read_data : '0;
+  assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err));
+
+  // PHC block
+  always_comb begin
+    o_phc_reg       = '0;
+    o_phc_reg.wr    = write_access & strobe_ok & sel_phc;
+    o_phc_reg.rd    = read_access & sel_phc;
+    o_phc_reg.addr  = addr;
+    o_phc_reg.wdata = i_pwdata;
+  end
+
+  // ==========================================================================
+  // Settings shadow and configuration
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_port_r       <= '0;
+      set_tx_latency_r <= '0;
+      set_rx_latency_r <= '0;
+      set_asym_r       <= '0;
+      set_tx_actions_r <= '0;
+      set_rx_actions_r <= '0;
+      irq_enable_r     <= '0;
+      tf_kp_shift_r    <= '0;
+      tf_ki_shift_r    <= '0;
+      event_ctrl_r     <= '0;
+    end else if (write_en) begin
+      if (sel_set_port) begin
+        set_port_r <= i_pwdata[PORT_W-1:0];
+      end
+      if (sel_set_tx_latency) begin
+        set_tx_latency_r <= i_pwdata[LAT_W-1:0];
+      end
+      if (sel_set_rx_latency) begin
+        set_rx_latency_r <= i_pwdata[LAT_W-1:0];
+      end
+      if (sel_set_asymmetry) begin
+        set_asym_r <= i_pwdata[ASYM_W-1:0];
+      end
+      if (sel_set_tx_actions) begin
+        set_tx_actions_r <= i_pwdata[ACTIONS_W-1:0];
+      end
+      if (sel_set_rx_actions) begin
+        set_rx_actions_r <= i_pwdata[ACTIONS_W-1:0];
+      end
+      if (sel_irq_enable) begin
+        irq_enable_r <= i_pwdata[IRQ_W-1:0];
+      end
+      if (sel_tf_gain) begin
+        tf_kp_shift_r <= i_pwdata[GAIN_SHIFT_W-1:0];
+        tf_ki_shift_r <= i_pwdata[8+:GAIN_SHIFT_W];
+      end
+      if (sel_event_ctrl) begin
+        event_ctrl_r <= i_pwdata[EVENT_CTRL_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Commit handshake
+  // ==========================================================================
+  logic                 go;
+  logic                 ack_port;
+  logic                 ready_port;
+  logic                 timer_expired;
+  logic                 accept;
+  logic                 drop;
+  logic [NUM_PORTS-1:0] accept_mask;
+  logic [NUM_PORTS-1:0] drop_mask;
+  logic [NUM_PORTS-1:0] ready_fall;
+
+  assign go            = write_en & sel_set_commit & i_pwdata[0];
+  assign ack_port      = |(ack_sync & port_mask);
+  assign ready_port    = |(ready_sync & port_mask);
+  assign timer_expired = (timer_r == '1);
+
+  // Acknowledge counts only after the synchronized level has been seen low
+  // during this request, because a late acknowledge of an earlier timed out
+  // request can still be high when the next commit starts.
+  always_comb begin
+    commit_state_nxt = commit_state_r;
+    timer_nxt        = timer_r;
+    ack_low_seen_nxt = ack_low_seen_r;
+    req_nxt          = req_r;
+    accept           = 1'b0;
+    drop             = 1'b0;
+
+    unique case (commit_state_r)
+      COMMIT_IDLE: begin
+        if (go) begin
+          if (ready_port) begin
+            commit_state_nxt = COMMIT_REQUEST;
+            req_nxt          = port_mask;
+            timer_nxt        = '0;
+            ack_low_seen_nxt = 1'b0;
+          end else begin
+            drop = 1'b1;
+          end
+        end
+      end
+      COMMIT_REQUEST: begin
+        timer_nxt = timer_r + 1'b1;
+        if (!ack_port) begin
+          ack_low_seen_nxt = 1'b1;
+        end
+        if (ack_port && ack_low_seen_r) begin
+          accept           = 1'b1;
+          req_nxt          = '0;
+          commit_state_nxt = COMMIT_RELEASE;
+        end else if (!ready_port || timer_expired) begin
+          drop = 1'b1;
+        end
+      end
+      COMMIT_RELEASE: begin
+        timer_nxt = timer_r + 1'b1;
+        if (!ack_port || !ready_port) begin
+          commit_state_nxt = COMMIT_IDLE;
+        end else if (timer_expired) begin
+          drop = 1'b1;
+        end
+      end
+      default: commit_state_nxt = COMMIT_IDLE;
+    endcase
+
+    if (drop) begin
+      req_nxt          = '0;
+      commit_state_nxt = COMMIT_IDLE;
+    end
+  end
+
+  assign accept_mask  = port_mask & {NUM_PORTS{accept}};
+  assign drop_mask    = port_mask & {NUM_PORTS{drop}};
+  assign ready_fall   = ready_prev_r & ~ready_sync;
+  assign invalid_nxt  = (invalid_r & ~accept_mask) | drop_mask;
+  assign rx_valid_nxt = (rx_valid_r | accept_mask) & ~drop_mask & ready_sync;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_state_r <= COMMIT_IDLE;
+      timer_r        <= '0;
+      ack_low_seen_r <= 1'b0;
+      req_r          <= '0;
+      invalid_r      <= '0;
+      rx_valid_r     <= '0;
+      ready_prev_r   <= '0;
+    end else begin
+      commit_state_r <= commit_state_nxt;
+      timer_r        <= timer_nxt;
+      ack_low_seen_r <= ack_low_seen_nxt;
+      req_r          <= req_nxt;
+      invalid_r      <= invalid_nxt;
+      rx_valid_r     <= rx_valid_nxt;
+      ready_prev_r   <= ready_sync;
+    end
+  end
+
+  // egress sets take the shadow at once, whatever happens to the ingress part
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_settings_r <= {NUM_PORTS{SETTINGS_RESET}};
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (go && port_mask[p]) begin
+          tx_settings_r[p] <= '{
+              latency: set_tx_latency_r,
+              asym: set_asym_r,
+              actions: set_tx_actions_r
+          };
+        end
+      end
+    end
+  end
+
+  assign o_tx_settings = tx_settings_r;
+  assign o_rx_cfg_req = req_r;
+  assign o_rx_cfg_invalid = invalid_r;
+  assign o_rx_cfg_data = '{
+          latency: set_rx_latency_r,
+          asym: set_asym_r,
+          actions: set_rx_actions_r
+      };
+
+  // ==========================================================================
+  // Crossings from the receive domains
+  // ==========================================================================
+  agr_sync #(
+      .WIDTH (NUM_PORTS),
+      .STAGES(ACK_STAGES)
+  ) u_ack_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_rx_cfg_ack),
+      .o_q    (ack_sync)
+  );
+
+  agr_sync #(
+      .WIDTH (NUM_PORTS),
+      .STAGES(READY_STAGES)
+  ) u_ready_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_rx_ready),
+      .o_q    (ready_sync)
+  );
+
+  // One stage longer than the ready level, so the jump of a receive reset
+  // always arrives while the ready level is already low.
+  agr_sync #(
+      .WIDTH (NUM_PORTS * 3),
+      .STAGES(TOGGLE_STAGES)
+  ) u_toggle_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_rx_event_toggles),
+      .o_q    (toggle_sync)
+  );
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  // The toggle baseline is retaken while the chains refill after a core reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r      <= '0;
+      toggle_prev_r <= '0;
+    end else begin
+      settle_r      <= {settle_r[SETTLE_W-2:0], 1'b1};
+      toggle_prev_r <= toggle_sync;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_counters
+    logic [              2:0] rx_change;
+    logic [COUNTER_KINDS-1:0] tx_hit;
+    logic [COUNTER_KINDS-1:0] rx_hit;
+
+    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) &
+                       {3{settle_r[SETTLE_W-1] & ready_sync[p]}};
+
+    // toggle bits follow the path_events_t packing
+    assign tx_hit[KIND_EDITED] = i_tx_events[p].edited;
+    assign tx_hit[KIND_SKIPPED] = i_tx_events[p].skipped;
+    assign tx_hit[KIND_ERRORED] = i_tx_events[p].errored;
+    assign rx_hit[KIND_EDITED] = rx_change[2];
+    assign rx_hit[KIND_SKIPPED] = rx_change[1];
+    assign rx_hit[KIND_ERRORED] = rx_change[0];
+
+    for (genvar k = 0; k < COUNTER_KINDS; k++) begin : g_kind
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          count_r[p][k] <= '0;
+        end else begin
+          count_r[p][k] <= count_r[p][k] + COUNTER_W'(tx_hit[k]) + COUNTER_W'(rx_hit[k]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Status and interrupts
+  // ==========================================================================
+  logic [    IRQ_W-1:0] irq_set;
+  logic [    IRQ_W-1:0] irq_clear;
+  logic [NUM_PORTS-1:0] dropped_clear;
+
+  always_comb begin
+    irq_set                     = '0;
+    irq_set[IRQ_COMMIT_DROP]    = drop | (|ready_fall);
+    irq_set[IRQ_ORIGIN_NONZERO] = |i_origin_nonzero;
+    irq_set[IRQ_STEP_DONE]      = i_step_pulse;
+  end
+
+  // a cause that fires in the cycle of its clear stays set
+  assign irq_clear      = {IRQ_W{write_en & sel_irq_status}} & i_pwdata[IRQ_W-1:0];
+  assign dropped_clear  = {NUM_PORTS{write_en & sel_rx_dropped}} & i_pwdata[NUM_PORTS-1:0];
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
+  assign dropped_nxt    = (dropped_r & ~dropped_clear) | drop_mask | ready_fall;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      dropped_r    <= '0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      dropped_r    <= dropped_nxt;
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_pready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  a_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_r));
+
+  a_request_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |req_r |=> $stable(o_rx_cfg_data));
+
+  a_shadow_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |=> $stable(
+      {set_port_r, o_rx_cfg_data, set_tx_latency_r, set_tx_actions_r}
+  ));
+
+  a_refused_no_effect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_access && refused |=> $stable(
+      {set_port_r, o_rx_cfg_data, set_tx_latency_r, set_tx_actions_r, irq_enable_r, tx_settings_r}
+  ));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_checks
+    a_request_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_r[p] && !ack_sync[p] && !drop_mask[p] |=> req_r[p]);
+
+    a_request_ends :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_r[p] && !req_nxt[p] |-> accept_mask[p] || drop_mask[p]);
+
+    a_invalid_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !invalid_r[p] && invalid_nxt[p] |-> drop_mask[p]);
+
+    a_dropped_w1c :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dropped_r[p] && !dropped_clear[p] |=> dropped_r[p]);
+  end
+
+  for (genvar i = 0; i < IRQ_W; i++) begin : g_irq_checks
+    a_irq_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        irq_status_r[i] && !irq_clear[i] |=> irq_status_r[i]);
+
+    a_irq_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        irq_clear[i] && !irq_set[i] |=> !irq_status_r[i]);
+
+    a_irq_set :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_set[i] |=> irq_status_r[i]);
+  end
+`endif
+
+endmodule

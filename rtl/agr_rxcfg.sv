@@ -1,0 +1,145 @@
+// ============================================================================
+// agr_rxcfg.sv: receive-domain ingress settings and event toggles
+// ============================================================================
+module agr_rxcfg
+  import agr_pkg::*;
+(
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_core_rst_n,
+    input  logic                 i_cfg_req,
+    input  logic                 i_cfg_invalid,
+    input  path_settings_t       i_cfg_data,
+    output logic                 o_cfg_ack,
+    output logic                 o_ready,
+    output path_settings_t       o_settings,
+    output logic                 o_settings_valid,
+    input  path_events_t         i_events,
+    output logic           [2:0] o_event_toggles
+);
+
+  localparam int SYNC_STAGES = 2;
+
+  // ==========================================================================
+  // Crossings from the core
+  // ==========================================================================
+  logic core_rst_n_sync;
+  logic req_sync;
+  logic invalid_sync;
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_core_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_core_rst_n),
+      .o_q    (core_rst_n_sync)
+  );
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_cfg_req),
+      .o_q    (req_sync)
+  );
+
+  // resets to invalid so that nothing is trusted before the first sample
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b1)
+  ) u_invalid_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_cfg_invalid),
+      .o_q    (invalid_sync)
+  );
+
+  // ==========================================================================
+  // Handshake and settings copy
+  // ==========================================================================
+  logic           settings_rst_n;
+  logic           load;
+  logic           ack_r;
+  logic           ready_r;
+  logic           load_r;
+  logic           valid_r;
+  path_settings_t settings_r;
+
+  assign settings_rst_n = i_rst_n & core_rst_n_sync;
+  assign load = req_sync & ~ack_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r   <= 1'b0;
+      ready_r <= 1'b0;
+    end else begin
+      ack_r   <= req_sync;
+      ready_r <= 1'b1;
+    end
+  end
+
+  // Valid rises one cycle after the copy. A request left over from a timed
+  // out commit can be copied late, after the core has changed the shadow,
+  // and the core raises the invalid level before it unlocks the shadow, so
+  // the extra cycle lets that level through before valid can show.
+  always_ff @(posedge i_clk) begin
+    if (!settings_rst_n) begin
+      load_r     <= 1'b0;
+      valid_r    <= 1'b0;
+      settings_r <= SETTINGS_RESET;
+    end else begin
+      load_r <= load;
+      if (load_r) begin
+        valid_r <= 1'b1;
+      end
+      if (load) begin
+        settings_r <= i_cfg_data;
+      end
+    end
+  end
+
+  assign o_cfg_ack        = ack_r;
+  assign o_ready          = ready_r;
+  assign o_settings       = settings_r;
+  assign o_settings_valid = valid_r & ~invalid_sync;
+
+  // ==========================================================================
+  // Event toggles
+  // ==========================================================================
+  logic [2:0] toggle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      toggle_r <= '0;
+    end else begin
+      toggle_r <= toggle_r ^ i_events;
+    end
+  end
+
+  assign o_event_toggles = toggle_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_ack_follows_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ack_r == $past(req_sync));
+
+  a_settings_only_on_load :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !load |=> $stable(settings_r));
+
+  a_valid_after_load :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !load_r |=> !valid_r);
+
+  a_valid_masked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
+`endif
+
+endmodule
