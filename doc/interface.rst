@@ -155,8 +155,8 @@ The core, the egress paths, the time-of-day clock, the queue, the event unit and
 i_clk. The ingress path of port p, its time follower and its settings run on i_rx_clk[p]. Every receive
 clock has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
 
-Every reset is synchronous and active low, and must be held for at least three cycles of the slower of the
-two clocks involved. A domain in reset accepts no transfer: a path in reset drives idles on its output and
+Every reset is synchronous and active low. The core reset must be held for at least three cycles of the
+slowest clock, and a receive reset for at least five cycles of its receive clock. A domain in reset accepts no transfer: a path in reset drives idles on its output and
 ignores its input, and the APB interface holds o_pready low while i_rst_n is low.
 
 The effect of a reset of one domain alone is given below.
@@ -188,6 +188,11 @@ followed by six preamble bytes (0x55) and the SFD (0xD5). Frame byte 0, the firs
 address, follows the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of the next
 word after a lane-4 start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four
 bytes before it are the FCS. An error character is 0xFE with its control bit set.
+
+Positions inside the path are counted in line offsets. The line offset of a frame byte is its frame byte
+index plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the
+data word, where data word 0 is the word after the start word. Position counters saturate at line offset
+2047.
 
 Latency
 -------
@@ -228,7 +233,9 @@ The path recognizes the layouts below. Only a frame that matches one of them and
        the fixed header) and one destination-options header (60), each at most 64 bytes, then UDP (17) with
        destination port 319
 
-The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A candidate is malformed when its
+A frame that holds a control character in any byte from frame byte 0 through H+3, or that ends before
+H+3, is not a candidate. The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A
+candidate is malformed when its
 messageLength is below 44, or on UDP when the UDP length is below 8 plus messageLength. A malformed
 candidate is never edited (section 7).
 
@@ -346,8 +353,14 @@ byte leaves. In detail:
 * A control character inside a field that would be written, or a frame that ends before the last byte of
   that field plus four bytes, cancels that field and every later edit of the frame. Edits already made
   stay, and the FCS update covers them, so the FCS status of the frame is preserved.
-* A start that arrives while two frames are already inside the path (a third start, possible only with
-  runts or a broken stream) makes that frame pass unedited.
+* On UDP/IPv4 the checksum edit reads the old flagField and correctionField, so a control character in
+  either of them, or a frame that ends before correctionField plus four bytes, cancels every edit of the
+  frame. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only,
+  and the checksum then does not match, which matters only for a frame that already carries a control
+  character or ends early.
+* A start that arrives on the input while words of two earlier frames are still in the first five words
+  of the delay line (a third start, possible only with runts or a broken stream) makes that frame pass
+  unedited. A frame that is ended by a new start instead of a terminate gets no FCS update.
 
 Counting
 --------
@@ -379,8 +392,9 @@ An ingress frame that a transparent clock would forward with a wrong correctionF
 good frame, because the egress add on another port would then put the whole counter value into
 correctionField. An ingress candidate whose OP is subtract or add and whose correctionField is not written
 (ingress time invalid, runt, malformed, cut field) leaves with an error character in place of its last FCS
-byte. While the port's ingress settings are invalid, every ingress candidate leaves that way, because its
-action is not known. A frame behind a third start on ingress leaves that way too. This is the only case in
+byte. This includes a UDP/IPv6 candidate without a trailer, which is still counted as skipped. While the
+port's ingress settings are invalid, every ingress candidate leaves that way, because its action is not
+known. A frame behind a third start on ingress leaves that way too. This is the only case in
 which the engine writes a control character.
 
 UDP/IPv4 insertion
@@ -409,7 +423,7 @@ UDP/IPv6 trailer
 A UDP/IPv6 candidate has a trailer when its UDP length is at least messageLength + 10. The trailer is the
 last two bytes of the UDP payload. The engine writes trailer' = trailer + Σm − Σm' in ones' complement
 arithmetic over the edited words, byte-swapped when the trailer starts at an odd offset from the UDP
-header. A candidate without a trailer, or with its trailer beyond frame byte 2047, passes unedited, its
+header. A candidate without a trailer, or with a trailer byte beyond line offset 2047, passes unedited, its
 timestamp is queued if QUEUE is set, and it is counted as skipped.
 
 FCS
@@ -480,7 +494,9 @@ F is the later of E+2 and the effect edge of the previous load or step plus 64. 
 arrives sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds
 as a 48-bit two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of
 −0.3 s is written as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step
-epoch at F and sets the STEP_DONE interrupt cause.
+epoch at F and sets the STEP_DONE interrupt cause. A running slew adds its amount at a step edge as at any
+other edge. At a load edge the slew amount is not added and the remainder is kept, so the slew goes on
+from the loaded time.
 
 Egress operands
 ---------------
@@ -544,8 +560,8 @@ Register map
 Registers are 32 bits wide at word-aligned byte offsets. Address bits 1:0 are ignored. Every transfer
 completes in its access phase (zero wait states). PSLVERR is returned, and a write has no effect, for an
 unmapped offset, a write with PSTRB other than 0xF, and every refusal listed below. PPROT is ignored. A
-write-only register reads as zero. Registers of functions not yet built are decoded and keep their access
-type and reset value.
+write-only register reads as zero, and a write to a read-only register is ignored without PSLVERR. Registers of functions not yet built
+are decoded, read as their reset values and ignore writes until the function is built.
 
 The global registers are listed below.
 

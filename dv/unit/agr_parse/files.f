@@ -1,0 +1,4 @@
+rtl/agr_pkg.sv
+rtl/agr_gmii.sv
+rtl/agr_parse.sv
+dv/unit/agr_parse/tb_agr_parse.sv
