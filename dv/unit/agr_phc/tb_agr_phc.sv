@@ -1,0 +1,904 @@
+// ============================================================================
+// tb_agr_phc.sv: agr_phc testbench against an exact time model
+// ============================================================================
+module tb_agr_phc;
+  import agr_pkg::*;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int CLOCK_HALF = 5;
+  localparam int RANDOM_CYCLES = 60000;
+
+  localparam logic [11:0] A_CMD = 12'h100;
+  localparam logic [11:0] A_STATUS = 12'h104;
+  localparam logic [11:0] A_INCR_FRAC = 12'h108;
+  localparam logic [11:0] A_INCR_NS = 12'h10C;
+  localparam logic [11:0] A_SEC_HI = 12'h110;
+  localparam logic [11:0] A_SEC_LO = 12'h114;
+  localparam logic [11:0] A_NSEC = 12'h118;
+  localparam logic [11:0] A_RES_HI = 12'h11C;
+  localparam logic [11:0] A_RES_LO = 12'h120;
+  localparam logic [11:0] A_SLEW_TOTAL = 12'h124;
+  localparam logic [11:0] A_SLEW_RATE = 12'h128;
+
+  localparam logic [31:0] C_CAPTURE = 32'h1;
+  localparam logic [31:0] C_LOAD = 32'h2;
+  localparam logic [31:0] C_STEP = 32'h4;
+  localparam logic [31:0] C_SLEW = 32'h8;
+
+  // time of day as one count of 2^-32 ns, modulo 2^48 seconds
+  localparam logic [127:0] NS_PER_S = 128'd1_000_000_000;
+  localparam logic [127:0] UNITS_PER_NS = 128'd1 << 32;
+  localparam logic [127:0] UNITS_PER_S = NS_PER_S * UNITS_PER_NS;
+  localparam logic [127:0] TIME_MODULUS = UNITS_PER_S << 48;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic            clk;
+  logic            rst_n;
+  reg_req_t        req;
+  logic     [31:0] rdata;
+  logic            err;
+  tod_t            tod;
+  corr_t           res;
+  logic     [11:0] res_gray;
+  logic     [ 1:0] epoch_gray;
+  logic            step_pulse;
+
+  agr_phc dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_reg       (req),
+      .o_reg_rdata (rdata),
+      .o_reg_err   (err),
+      .o_tod       (tod),
+      .o_res       (res),
+      .o_res_gray  (res_gray),
+      .o_epoch_gray(epoch_gray),
+      .o_step_pulse(step_pulse)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLOCK_HALF) clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+  longint unsigned rng_state;
+
+  function automatic longint unsigned rnd64();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return rng_state * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  function automatic int unsigned rnd(input int unsigned limit);
+    return int'(rnd64() % longint'(limit));
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+  logic [127:0] m_time;
+  logic [79:0] m_res;
+  logic [1:0] m_incr_ns;
+  logic [31:0] m_incr_frac;
+  logic [31:0] m_stage_frac;
+  logic [47:0] m_sh_sec;
+  logic [29:0] m_sh_nsec;
+  logic [63:0] m_sh_res;
+  logic [31:0] m_slew_total;
+  logic [30:0] m_slew_rate;
+  logic signed [127:0] m_remaining;
+  bit m_pending;
+  bit m_pending_load;
+  longint m_fire_edge;
+  longint m_last_fire;
+  longint m_edge;
+  logic [1:0] m_epoch;
+  bit m_pulse;
+
+  // coverage of the cases the test must reach
+  int n_roll_up;
+  int n_roll_down;
+  int n_step_cross;
+  int n_step_back;
+  int n_sec_wrap;
+  int n_waited;
+  int n_loads;
+  int n_steps;
+  int n_captures;
+  int n_slews;
+  int n_refuse_several;
+  int n_refuse_jump_pending;
+  int n_refuse_capture_pending;
+  int n_refuse_shadow_pending;
+  int n_refuse_nsec;
+  int n_refuse_unmapped;
+
+  function automatic logic [47:0] m_sec();
+    return 48'((m_time >> 32) / NS_PER_S);
+  endfunction
+
+  function automatic logic [29:0] m_nsec();
+    return 30'((m_time >> 32) % NS_PER_S);
+  endfunction
+
+  function automatic logic [31:0] m_frac();
+    return m_time[31:0];
+  endfunction
+
+  function automatic logic [127:0] m_incr();
+    return {94'd0, m_incr_ns, m_incr_frac};
+  endfunction
+
+  function automatic logic [11:0] gray_of(input logic [11:0] value);
+    logic [11:0] gray;
+    for (int bit_index = 0; bit_index < 12; bit_index++) begin
+      gray[bit_index] = (bit_index == 11) ? value[11] : value[bit_index] ^ value[bit_index+1];
+    end
+    return gray;
+  endfunction
+
+  function automatic logic [1:0] epoch_gray_of(input logic [1:0] value);
+    case (value)
+      2'd0: return 2'b00;
+      2'd1: return 2'b01;
+      2'd2: return 2'b11;
+      default: return 2'b10;
+    endcase
+  endfunction
+
+  task automatic m_reset();
+    m_time = '0;
+    m_res = '0;
+    m_incr_ns = 2'd2;
+    m_incr_frac = 32'h8F5C_28F6;
+    m_stage_frac = 32'h8F5C_28F6;
+    m_sh_sec = '0;
+    m_sh_nsec = '0;
+    m_sh_res = '0;
+    m_slew_total = '0;
+    m_slew_rate = '0;
+    m_remaining = '0;
+    m_pending = 0;
+    m_pending_load = 0;
+    m_fire_edge = 0;
+    m_last_fire = -1000;
+    m_edge = 0;
+    m_epoch = '0;
+    m_pulse = 0;
+  endtask
+
+  function automatic logic signed [127:0] m_slew_amount();
+    logic signed [127:0] magnitude;
+    logic signed [127:0] rate;
+    magnitude = (m_remaining < 0) ? -m_remaining : m_remaining;
+    rate = {97'd0, m_slew_rate};
+    if (magnitude > rate) magnitude = rate;
+    return (m_remaining < 0) ? -magnitude : magnitude;
+  endfunction
+
+  // refusal of one access, counted when the access is real
+  function automatic bit m_refused(input bit write, input logic [11:0] addr,
+                                   input logic [31:0] wdata, input bit count);
+    logic [11:0] offset;
+    logic [ 3:0] command;
+    offset  = {addr[11:2], 2'b00};
+    command = wdata[3:0];
+    if (offset > A_SLEW_RATE) begin
+      if (count) n_refuse_unmapped++;
+      return 1;
+    end
+    if (!write) return 0;
+    if (offset == A_CMD) begin
+      if ($countones(command) > 1) begin
+        if (count) n_refuse_several++;
+        return 1;
+      end
+      if ((command[1] || command[2]) && m_pending) begin
+        if (count) n_refuse_jump_pending++;
+        return 1;
+      end
+      if ((command[1] || command[2]) && m_sh_nsec >= 30'd1_000_000_000) begin
+        if (count) n_refuse_nsec++;
+        return 1;
+      end
+      if (command[0] && m_pending) begin
+        if (count) n_refuse_capture_pending++;
+        return 1;
+      end
+      return 0;
+    end
+    if (offset == A_SEC_HI || offset == A_SEC_LO || offset == A_NSEC) begin
+      if (m_pending && count) n_refuse_shadow_pending++;
+      return m_pending;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] m_read(input logic [11:0] addr);
+    case ({
+      addr[11:2], 2'b00
+    })
+      A_STATUS:     return {26'd0, m_epoch, 2'd0, m_remaining != 0, m_pending};
+      A_INCR_FRAC:  return m_stage_frac;
+      A_INCR_NS:    return {30'd0, m_incr_ns};
+      A_SEC_HI:     return {16'd0, m_sh_sec[47:32]};
+      A_SEC_LO:     return m_sh_sec[31:0];
+      A_NSEC:       return {2'd0, m_sh_nsec};
+      A_RES_HI:     return m_sh_res[63:32];
+      A_RES_LO:     return m_sh_res[31:0];
+      A_SLEW_TOTAL: return m_slew_total;
+      A_SLEW_RATE:  return {1'b0, m_slew_rate};
+      default:      return '0;
+    endcase
+  endfunction
+
+  // one clock edge with the access of the cycle before it
+  task automatic m_edge_step(input bit write, input bit read, input logic [11:0] addr,
+                             input logic [31:0] wdata);
+    logic signed [127:0] amount;
+    logic signed [127:0] next_time;
+    logic [127:0] step_value;
+    logic [47:0] sec_before;
+    logic [29:0] nsec_before;
+    logic [79:0] res_before;
+    logic [11:0] offset;
+    bit fire;
+    bit refused;
+    longint edge_now;
+
+    edge_now = m_edge + 1;
+    sec_before = m_sec();
+    nsec_before = m_nsec();
+    res_before = m_res;
+    offset = {addr[11:2], 2'b00};
+    refused = (write || read) ? m_refused(write, addr, wdata, 1) : 0;
+
+    // time of day and residence counter
+    amount = m_slew_amount();
+    fire = m_pending && (m_fire_edge == edge_now);
+    step_value = {80'd0, m_sh_sec} * UNITS_PER_S + {98'd0, m_sh_nsec} * UNITS_PER_NS;
+    if (fire && m_pending_load) begin
+      next_time = step_value;
+      n_loads++;
+    end else begin
+      next_time = m_time + m_incr() + amount;
+      if (fire) begin
+        next_time = next_time + step_value;
+        n_steps++;
+      end
+      while (next_time < 0) next_time = next_time + TIME_MODULUS;
+      while (next_time >= TIME_MODULUS) next_time = next_time - TIME_MODULUS;
+    end
+    m_time = next_time;
+    m_remaining = m_remaining - amount;
+    m_res = m_res + m_incr() [79:0];
+
+    // coverage of second changes
+    if (!fire) begin
+      if (m_sec() == sec_before + 48'd1) n_roll_up++;
+      if (m_sec() == sec_before - 48'd1) n_roll_down++;
+      if (sec_before == '1 && m_sec() == '0) n_sec_wrap++;
+      if (sec_before == '0 && m_sec() == '1) n_sec_wrap++;
+    end else if (!m_pending_load) begin
+      if (m_sec() != sec_before + m_sh_sec) n_step_cross++;
+      if (m_sh_sec[47]) n_step_back++;
+      if (m_sec() < sec_before && !m_sh_sec[47]) n_sec_wrap++;
+    end
+    if (fire) begin
+      m_pending = 0;
+      m_last_fire = edge_now;
+      m_epoch = m_epoch + 2'd1;
+    end
+    m_pulse = fire;
+
+    // register effects
+    if (write && !refused) begin
+      case (offset)
+        A_CMD: begin
+          if (wdata[0]) begin
+            m_sh_sec  = sec_before;
+            m_sh_nsec = nsec_before;
+            m_sh_res  = res_before[79:16];
+            n_captures++;
+          end
+          if (wdata[1] || wdata[2]) begin
+            m_pending = 1;
+            m_pending_load = wdata[1];
+            m_fire_edge = edge_now + 2;
+            if (m_last_fire + 64 > m_fire_edge) begin
+              m_fire_edge = m_last_fire + 64;
+              n_waited++;
+            end
+          end
+          if (wdata[3]) begin
+            m_remaining = {{96{m_slew_total[31]}}, m_slew_total} <<< 32;
+            n_slews++;
+          end
+        end
+        A_INCR_FRAC: m_stage_frac = wdata;
+        A_INCR_NS: begin
+          m_incr_ns   = wdata[1:0];
+          m_incr_frac = m_stage_frac;
+        end
+        A_SEC_HI: m_sh_sec[47:32] = wdata[15:0];
+        A_SEC_LO: m_sh_sec[31:0] = wdata;
+        A_NSEC: m_sh_nsec = wdata[29:0];
+        A_SLEW_TOTAL: m_slew_total = wdata;
+        A_SLEW_RATE: m_slew_rate = wdata[30:0];
+        default: ;
+      endcase
+    end
+    m_edge = edge_now;
+  endtask
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  int cycle_count;
+  string phase;
+
+  task automatic fail(input string what);
+    $display("tb_agr_phc: %s, cycle %0d: %s", phase, cycle_count, what);
+    $fatal(1, "tb_agr_phc: mismatch");
+  endtask
+
+  task automatic check_outputs();
+    if (tod.sec !== m_sec() || tod.nsec !== m_nsec() || tod.frac !== m_frac()) begin
+      fail($sformatf(
+           "tod %0d.%09d+%08h expected %0d.%09d+%08h",
+           tod.sec,
+           tod.nsec,
+           tod.frac,
+           m_sec(),
+           m_nsec(),
+           m_frac()
+           ));
+    end
+    if (res !== m_res[79:16]) fail($sformatf("res %016h expected %016h", res, m_res[79:16]));
+    if (res_gray !== gray_of(m_res[45:34])) begin
+      fail($sformatf("res gray %03h expected %03h", res_gray, gray_of(m_res[45:34])));
+    end
+    if (epoch_gray !== epoch_gray_of(m_epoch)) begin
+      fail($sformatf("epoch gray %02b expected %02b", epoch_gray, epoch_gray_of(m_epoch)));
+    end
+    if (step_pulse !== m_pulse) fail($sformatf("step pulse %b expected %b", step_pulse, m_pulse));
+  endtask
+
+  // one cycle, with or without an access
+  task automatic cycle(input bit write, input bit read, input logic [11:0] addr,
+                       input logic [31:0] wdata);
+    bit expect_err;
+    req.wr = write;
+    req.rd = read;
+    req.addr = addr;
+    req.wdata = wdata;
+    #1;
+    expect_err = (write || read) ? m_refused(write, addr, wdata, 0) : 0;
+    if (err !== expect_err) begin
+      fail($sformatf(
+           "err %b expected %b for %s %03h data %08h",
+           err,
+           expect_err,
+           write ? "write" : (read ? "read" : "idle"),
+           addr,
+           wdata
+           ));
+    end
+    if (read && !expect_err && rdata !== m_read(addr)) begin
+      fail($sformatf("read %03h gave %08h expected %08h", addr, rdata, m_read(addr)));
+    end
+    m_edge_step(write, read, addr, wdata);
+    @(posedge clk);
+    #1;
+    req = '0;
+    cycle_count++;
+    check_outputs();
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) cycle(0, 0, 12'h100, '0);
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] wdata);
+    cycle(1, 0, addr, wdata);
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr);
+    cycle(0, 1, addr, '0);
+  endtask
+
+  // write expecting acceptance, so a directed sequence cannot drift
+  task automatic write_ok(input logic [11:0] addr, input logic [31:0] wdata);
+    if (m_refused(1, addr, wdata, 0)) fail($sformatf("directed write %03h refused", addr));
+    write_reg(addr, wdata);
+  endtask
+
+  task automatic write_refused(input logic [11:0] addr, input logic [31:0] wdata);
+    if (!m_refused(1, addr, wdata, 0)) fail($sformatf("directed write %03h accepted", addr));
+    write_reg(addr, wdata);
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while (m_pending) begin
+      idle(1);
+      guard++;
+      if (guard > 200) fail("load or step never took effect");
+    end
+  endtask
+
+  task automatic set_shadow(input logic [47:0] sec, input logic [29:0] nsec);
+    write_ok(A_SEC_HI, {16'd0, sec[47:32]});
+    write_ok(A_SEC_LO, sec[31:0]);
+    write_ok(A_NSEC, {2'd0, nsec});
+  endtask
+
+  task automatic set_incr(input logic [1:0] nsec, input logic [31:0] frac);
+    write_ok(A_INCR_FRAC, frac);
+    write_ok(A_INCR_NS, {30'd0, nsec});
+  endtask
+
+  task automatic load_time(input logic [47:0] sec, input logic [29:0] nsec);
+    wait_idle();
+    set_shadow(sec, nsec);
+    write_ok(A_CMD, C_LOAD);
+    wait_idle();
+  endtask
+
+  task automatic step_time(input logic [47:0] sec, input logic [29:0] nsec);
+    wait_idle();
+    set_shadow(sec, nsec);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+  endtask
+
+  task automatic read_all();
+    for (int word = 0; word < 16; word++) read_reg(12'h100 + 12'(word * 4));
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    rst_n = 1'b0;
+    req   = '0;
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    m_reset();
+    check_outputs();
+  endtask
+
+  // Gray code of the residence counter moves one bit a cycle at most
+  a_gray_one_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(res_gray ^ $past(res_gray)) <= 1)
+  else $fatal(1, "tb_agr_phc: residence Gray code moved more than one bit");
+
+  // ==========================================================================
+  // Directed sequences
+  // ==========================================================================
+  task automatic test_reset_values();
+    read_all();
+    idle(20);
+  endtask
+
+  task automatic test_rollover_adjust();
+    // largest increment across a boundary
+    load_time(48'd5, 30'd999_999_980);
+    set_incr(2'd3, 32'hFFFF_FFFF);
+    idle(12);
+    // increment changes in the cycles around the boundary
+    load_time(48'd6, 30'd999_999_990);
+    set_incr(2'd1, 32'h0000_0001);
+    write_ok(A_INCR_FRAC, 32'hFFFF_FFFF);
+    for (int index = 0; index < 6; index++) begin
+      write_ok(A_INCR_NS, 32'(index % 4));
+    end
+    idle(8);
+    // zero increment holds the time still
+    set_incr(2'd0, 32'h0);
+    idle(5);
+    set_incr(2'd2, 32'h8F5C_28F6);
+    idle(5);
+  endtask
+
+  // Load so that the time in the cycle before the step edge is the target
+  // plus just under 1 ns, at the largest increment.
+  task automatic step_from(input logic [47:0] sec, input logic [29:0] nsec,
+                           input logic [47:0] step_sec, input logic [29:0] step_nsec);
+    logic [127:0] load_at;
+    load_at = {80'd0, sec} * UNITS_PER_S + {98'd0, nsec} * UNITS_PER_NS;
+    load_at = (load_at + TIME_MODULUS - 128'd251 * UNITS_PER_NS) % TIME_MODULUS;
+    load_time(48'((load_at >> 32) / NS_PER_S), 30'((load_at >> 32) % NS_PER_S));
+    set_shadow(step_sec, step_nsec);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+  endtask
+
+  task automatic test_steps();
+    logic [29:0] step_nsec[18] = '{
+        30'd0,
+        30'd1,
+        30'd255,
+        30'd256,
+        30'd500_000_000,
+        30'd999_999_000,
+        30'd999_999_400,
+        30'd999_999_488,
+        30'd999_999_743,
+        30'd999_999_744,
+        30'd999_999_745,
+        30'd999_999_990,
+        30'd999_999_995,
+        30'd999_999_996,
+        30'd999_999_997,
+        30'd999_999_998,
+        30'd999_999_999,
+        30'd123_456_789
+    };
+    logic [29:0] start_nsec[5] = '{30'd0, 30'd3, 30'd500_000_000, 30'd999_999_990, 30'd999_999_999};
+    set_incr(2'd3, 32'hFFFF_FFFF);
+    foreach (start_nsec[start]) begin
+      foreach (step_nsec[step]) begin
+        step_from(48'd100, start_nsec[start], 48'd0, step_nsec[step]);
+        step_from(48'd100, start_nsec[start], 48'hFFFF_FFFF_FFFF, step_nsec[step]);
+        step_from(48'd100, start_nsec[start], 48'd3, step_nsec[step]);
+      end
+    end
+    // a negative step of 0.3 s across a boundary
+    set_incr(2'd2, 32'h8F5C_28F6);
+    load_time(48'd10, 30'd100_000_000);
+    step_time(48'hFFFF_FFFF_FFFF, 30'd700_000_000);
+    idle(4);
+  endtask
+
+  task automatic test_slew_rollover();
+    // a negative slew with no increment runs the time back over a second
+    set_incr(2'd0, 32'h0);
+    load_time(48'd20, 30'd0);
+    write_ok(A_SLEW_RATE, 32'h7FFF_FFFF);
+    write_ok(A_SLEW_TOTAL, 32'hFFFF_FFFD);
+    write_ok(A_CMD, C_SLEW);
+    idle(4);
+    // a folded step that lands below zero while the time runs backward
+    write_ok(A_SLEW_TOTAL, 32'hFFFF_FF00);
+    write_ok(A_CMD, C_SLEW);
+    load_time(48'd30, 30'd100);
+    set_shadow(48'd2, 30'd999_999_900);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+    set_shadow(48'd2, 30'd0);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+    set_shadow(48'd2, 30'd999_999_999);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+    set_shadow(48'hFFFF_FFFF_FFFF, 30'd999_999_800);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+    idle(10);
+    // small increment under a larger negative slew
+    set_incr(2'd0, 32'h1000_0000);
+    idle(10);
+    // positive slew, replaced while it runs, rate changed while it runs
+    set_incr(2'd2, 32'h8F5C_28F6);
+    load_time(48'd40, 30'd999_999_900);
+    write_ok(A_SLEW_RATE, 32'h4000_0000);
+    write_ok(A_SLEW_TOTAL, 32'd100);
+    write_ok(A_CMD, C_SLEW);
+    idle(30);
+    write_ok(A_SLEW_TOTAL, 32'hFFFF_FFF0);
+    write_ok(A_CMD, C_SLEW);
+    idle(5);
+    write_ok(A_SLEW_RATE, 32'h0000_1234);
+    idle(3);
+    write_ok(A_SLEW_RATE, 32'h7FFF_FFFF);
+    idle(3);
+    write_ok(A_SLEW_RATE, 32'h0);
+    idle(3);
+    write_ok(A_SLEW_RATE, 32'h7FFF_FFFF);
+    idle(40);
+    read_reg(A_STATUS);
+    // a short slew that ends on a partial amount
+    write_ok(A_SLEW_RATE, 32'h6000_0000);
+    write_ok(A_SLEW_TOTAL, 32'd1);
+    write_ok(A_CMD, C_SLEW);
+    read_reg(A_STATUS);
+    idle(4);
+    read_reg(A_STATUS);
+    // a remainder of one fraction unit still counts as active
+    write_ok(A_SLEW_RATE, 32'h5555_5555);
+    write_ok(A_CMD, C_SLEW);
+    repeat (5) read_reg(A_STATUS);
+    // the largest total, then a cancel
+    write_ok(A_SLEW_TOTAL, 32'h8000_0000);
+    write_ok(A_CMD, C_SLEW);
+    idle(6);
+    read_reg(A_STATUS);
+    write_ok(A_SLEW_TOTAL, 32'd0);
+    write_ok(A_CMD, C_SLEW);
+    read_reg(A_STATUS);
+    write_ok(A_SLEW_RATE, 32'h0);
+    write_ok(A_CMD, C_SLEW);
+    read_reg(A_STATUS);
+    idle(3);
+  endtask
+
+  task automatic test_second_wrap();
+    set_incr(2'd3, 32'hFFFF_FFFF);
+    load_time(48'hFFFF_FFFF_FFFF, 30'd999_999_990);
+    idle(6);
+    load_time(48'd0, 30'd5);
+    step_time(48'hFFFF_FFFF_FFFF, 30'd0);
+    step_time(48'd1, 30'd999_999_999);
+    step_time(48'hFFFF_FFFF_FFFF, 30'd999_999_990);
+    load_time(48'hFFFF_FFFF_FFFE, 30'd999_999_999);
+    step_time(48'd1, 30'd999_999_999);
+    idle(4);
+  endtask
+
+  task automatic test_capture_load();
+    set_incr(2'd2, 32'h8F5C_28F6);
+    load_time(48'h1234_5678_9ABC, 30'd999_999_995);
+    // captures on each cycle around the boundary
+    for (int index = 0; index < 4; index++) begin
+      write_ok(A_CMD, C_CAPTURE);
+      read_reg(A_SEC_HI);
+      read_reg(A_SEC_LO);
+      read_reg(A_NSEC);
+      read_reg(A_RES_HI);
+      read_reg(A_RES_LO);
+    end
+    // capture then load of the captured value
+    write_ok(A_CMD, C_CAPTURE);
+    write_ok(A_CMD, C_LOAD);
+    read_reg(A_STATUS);
+    idle(3);
+    read_reg(A_STATUS);
+    // back-to-back captures
+    wait_idle();
+    write_ok(A_CMD, C_CAPTURE);
+    write_ok(A_CMD, C_CAPTURE);
+    read_all();
+  endtask
+
+  task automatic test_spacing();
+    set_incr(2'd2, 32'h8F5C_28F6);
+    // a sooner command waits for the 64-cycle spacing
+    for (int gap = 60; gap < 67; gap++) begin
+      load_time(48'd50, 30'd0);
+      idle(gap - 4);
+      set_shadow(48'd0, 30'd1000);
+      write_ok(A_CMD, C_STEP);
+      read_reg(A_STATUS);
+      wait_idle();
+    end
+    // refusals while a command waits
+    load_time(48'd60, 30'd0);
+    set_shadow(48'd0, 30'd77);
+    write_ok(A_CMD, C_STEP);
+    write_refused(A_CMD, C_STEP);
+    write_refused(A_CMD, C_LOAD);
+    write_refused(A_CMD, C_CAPTURE);
+    write_refused(A_SEC_HI, 32'h1);
+    write_refused(A_SEC_LO, 32'h1);
+    write_refused(A_NSEC, 32'h1);
+    read_reg(A_STATUS);
+    read_reg(A_SEC_LO);
+    read_reg(A_NSEC);
+    write_ok(A_INCR_FRAC, 32'h1234_5678);
+    write_ok(A_SLEW_TOTAL, 32'h5);
+    write_ok(A_SLEW_RATE, 32'h100);
+    write_ok(A_CMD, C_SLEW);
+    read_reg(A_STATUS);
+    wait_idle();
+    idle(2);
+  endtask
+
+  task automatic test_refusals();
+    // more than one command bit
+    for (int bits = 0; bits < 16; bits++) begin
+      if ($countones(bits) > 1) write_refused(A_CMD, 32'(bits));
+    end
+    write_ok(A_CMD, 32'h0);
+    write_ok(A_CMD, 32'hFFFF_FFF0);
+    // load or step with the shadow nanoseconds out of range
+    wait_idle();
+    write_ok(A_NSEC, 32'd1_000_000_000);
+    write_refused(A_CMD, C_LOAD);
+    write_refused(A_CMD, C_STEP);
+    write_ok(A_CMD, C_CAPTURE);
+    write_ok(A_NSEC, 32'h3FFF_FFFF);
+    write_refused(A_CMD, C_STEP);
+    write_ok(A_NSEC, 32'hFFFF_FFFF);
+    write_refused(A_CMD, C_LOAD);
+    read_reg(A_NSEC);
+    write_ok(A_NSEC, 32'd999_999_999);
+    write_ok(A_CMD, C_STEP);
+    wait_idle();
+    // unmapped words, with the low address bits set
+    for (int word = 11; word < 16; word++) begin
+      write_reg(12'h100 + 12'(word * 4), 32'hFFFF_FFFF);
+      read_reg(12'h100 + 12'(word * 4) + 12'd3);
+    end
+    // read-only words ignore writes
+    write_ok(A_STATUS, 32'hFFFF_FFFF);
+    write_ok(A_RES_HI, 32'hFFFF_FFFF);
+    write_ok(A_RES_LO, 32'hFFFF_FFFF);
+    read_all();
+  endtask
+
+  task automatic test_largest_increment();
+    set_incr(2'd3, 32'hFFFF_FFFF);
+    idle(3000);
+    set_incr(2'd2, 32'h8F5C_28F6);
+  endtask
+
+  task automatic test_reset_in_traffic();
+    set_incr(2'd3, 32'h1);
+    write_ok(A_SLEW_RATE, 32'h100);
+    write_ok(A_SLEW_TOTAL, 32'h1000);
+    write_ok(A_CMD, C_SLEW);
+    set_shadow(48'd7, 30'd7);
+    write_ok(A_CMD, C_STEP);
+    apply_reset(3);
+    // accesses in the first cycles after reset
+    read_reg(A_INCR_FRAC);
+    write_ok(A_CMD, C_CAPTURE);
+    read_all();
+    set_shadow(48'd9, 30'd9);
+    write_ok(A_CMD, C_LOAD);
+    wait_idle();
+    apply_reset(4);
+    write_ok(A_CMD, C_LOAD);
+    wait_idle();
+    idle(3);
+  endtask
+
+  // ==========================================================================
+  // Random sequences
+  // ==========================================================================
+  function automatic logic [29:0] random_nsec();
+    case (rnd(
+        6
+    ))
+      0: return 30'(rnd(300));
+      1: return 30'd999_999_999 - 30'(rnd(300));
+      2: return 30'd999_999_744 - 30'(rnd(4)) + 30'(rnd(4));
+      3: return 30'(1_000_000_000 + rnd(4));
+      default: return 30'(rnd(1_000_000_000));
+    endcase
+  endfunction
+
+  function automatic logic [47:0] random_sec();
+    case (rnd(
+        5
+    ))
+      0: return 48'(rnd(4));
+      1: return 48'hFFFF_FFFF_FFFF - 48'(rnd(4));
+      2: return 48'(rnd64());
+      default: return (rnd(2) != 0) ? 48'(rnd(1000)) : -48'(rnd(1000));
+    endcase
+  endfunction
+
+  task automatic random_access();
+    logic [31:0] data;
+    case (rnd(
+        20
+    ))
+      0, 1: read_reg(12'h100 + 12'(rnd(16) * 4) + 12'(rnd(4)));
+      2: write_reg(A_INCR_FRAC, (rnd(2) != 0) ? 32'(rnd64()) : 32'hFFFF_FFFF - 32'(rnd(3)));
+      3: write_reg(A_INCR_NS, 32'(rnd64()));
+      4: write_reg(A_SEC_HI, 32'(random_sec() >> 32) | (32'(rnd(2)) << 16));
+      5: write_reg(A_SEC_LO, 32'(random_sec()));
+      6, 7: write_reg(A_NSEC, {2'(rnd(4) == 0 ? rnd(4) : 0), random_nsec()});
+      8: begin
+        case (rnd(
+            4
+        ))
+          0: data = 32'(rnd(1 << 31));
+          1: data = 32'(rnd(64)) - 32'd32;
+          default: data = (rnd(2) != 0) ? 32'(rnd(4)) : -32'(rnd(4));
+        endcase
+        write_reg(A_SLEW_TOTAL, data);
+      end
+      9: write_reg(A_SLEW_RATE, (rnd(2) != 0) ? 32'(rnd64()) : 32'(rnd(1 << 20)));
+      10, 11, 12, 13: write_reg(A_CMD, 32'(1 << rnd(4)));
+      14: write_reg(A_CMD, 32'(rnd64()));
+      15: write_reg(12'h100 + 12'(rnd(16) * 4), 32'(rnd64()));
+      default: idle(1);
+    endcase
+  endtask
+
+  task automatic test_random();
+    for (int index = 0; index < RANDOM_CYCLES; index++) begin
+      if (rnd(3) == 0) random_access();
+      else idle(1);
+    end
+    wait_idle();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  task automatic require(input int count, input string what);
+    if (count == 0) fail($sformatf("case never reached: %s", what));
+  endtask
+
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    if (rng_state == 0) rng_state = 1;
+    cycle_count = 0;
+    req = '0;
+    m_reset();
+    n_roll_up = 0;
+    n_roll_down = 0;
+    n_step_cross = 0;
+    n_step_back = 0;
+    n_sec_wrap = 0;
+    n_waited = 0;
+    n_loads = 0;
+    n_steps = 0;
+    n_captures = 0;
+    n_slews = 0;
+    n_refuse_several = 0;
+    n_refuse_jump_pending = 0;
+    n_refuse_capture_pending = 0;
+    n_refuse_shadow_pending = 0;
+    n_refuse_nsec = 0;
+    n_refuse_unmapped = 0;
+
+    apply_reset(5);
+    phase = "reset_values";
+    test_reset_values();
+    phase = "rollover_adjust";
+    test_rollover_adjust();
+    phase = "steps";
+    test_steps();
+    phase = "slew_rollover";
+    test_slew_rollover();
+    phase = "second_wrap";
+    test_second_wrap();
+    phase = "capture_load";
+    test_capture_load();
+    phase = "spacing";
+    test_spacing();
+    phase = "refusals";
+    test_refusals();
+    phase = "largest_increment";
+    test_largest_increment();
+    phase = "reset_in_traffic";
+    test_reset_in_traffic();
+    phase = "random";
+    test_random();
+
+    require(n_roll_up, "second rollover forward");
+    require(n_roll_down, "second rollover backward");
+    require(n_step_cross, "step across a second boundary");
+    require(n_step_back, "negative step");
+    require(n_sec_wrap, "seconds wrap");
+    require(n_waited, "command waiting for the spacing");
+    require(n_loads, "load");
+    require(n_steps, "step");
+    require(n_captures, "capture");
+    require(n_slews, "slew");
+    require(n_refuse_several, "refusal: several command bits");
+    require(n_refuse_jump_pending, "refusal: load or step pending");
+    require(n_refuse_capture_pending, "refusal: capture while pending");
+    require(n_refuse_shadow_pending, "refusal: shadow write while pending");
+    require(n_refuse_nsec, "refusal: shadow nanoseconds out of range");
+    require(n_refuse_unmapped, "refusal: unmapped word");
+    $display("TEST PASSED agr_phc");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,533 @@
+// ============================================================================
+// agr_phc.sv: time-of-day clock, residence counter and registers
+// ============================================================================
+module agr_phc
+  import agr_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  reg_req_t        i_reg,
+    output logic     [31:0] o_reg_rdata,
+    output logic            o_reg_err,
+    output tod_t            o_tod,
+    output corr_t           o_res,
+    output logic     [11:0] o_res_gray,
+    output logic     [ 1:0] o_epoch_gray,
+    output logic            o_step_pulse
+);
+
+  // ==========================================================================
+  // Widths and constants
+  // ==========================================================================
+  localparam int RES_HIDDEN_W = 16;
+  localparam int RES_W = CORR_W + RES_HIDDEN_W;
+  localparam int SUM_W = 64;
+  localparam int SLEW_TOTAL_W = 32;
+  localparam int SLEW_RATE_W = 31;
+  localparam int SLEW_MAG_W = SLEW_TOTAL_W + FRAC_W;
+  localparam int GRAY_W = 12;
+  localparam int RES_GRAY_LSB = 18;
+  localparam int GRAY_LSB = RES_HIDDEN_W + RES_GRAY_LSB;
+  localparam int HOLD_W = 6;
+  localparam int BORROW_W = 9;
+
+  // cycles after a load or step before the next may take effect
+  localparam logic [HOLD_W-1:0] JUMP_HOLD = 6'd63;
+
+  // one second in the nanosecond-fraction sum
+  localparam logic [SUM_W-1:0] SUM_SECOND = {2'b00, NSEC_PER_SEC, {FRAC_W{1'b0}}};
+  localparam logic [SUM_W-1:0] SUM_MINUS_ONE = -SUM_SECOND;
+  localparam logic [SUM_W-1:0] SUM_MINUS_TWO = -(SUM_SECOND << 1);
+
+  // Step nanoseconds at or above this fold into the next second, so the
+  // update sum stays inside (-512 ns, 2 s).
+  localparam logic [NSEC_W-1:0] FOLD_NSEC = NSEC_PER_SEC - 30'd256;
+
+  // A negative sum is above -512 ns and 10^9 is a multiple of 512, so the
+  // borrow result keeps the low nine bits and takes fixed upper bits.
+  localparam logic [NSEC_W-1:0] BORROW_NSEC = NSEC_PER_SEC - 30'd512;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+  typedef enum logic [3:0] {
+    REG_CMD        = 4'h0,
+    REG_STATUS     = 4'h1,
+    REG_INCR_FRAC  = 4'h2,
+    REG_INCR_NS    = 4'h3,
+    REG_SEC_HI     = 4'h4,
+    REG_SEC_LO     = 4'h5,
+    REG_NSEC       = 4'h6,
+    REG_RES_HI     = 4'h7,
+    REG_RES_LO     = 4'h8,
+    REG_SLEW_TOTAL = 4'h9,
+    REG_SLEW_RATE  = 4'hA
+  } reg_word_e;
+
+  localparam int CMD_CAPTURE = 0;
+  localparam int CMD_LOAD = 1;
+  localparam int CMD_STEP = 2;
+  localparam int CMD_SLEW = 3;
+  localparam int CMD_W = 4;
+
+  typedef enum logic [1:0] {
+    JUMP_IDLE  = 2'd0,
+    JUMP_WAIT  = 2'd1,
+    JUMP_ARMED = 2'd2
+  } jump_state_e;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  tod_t tod_r, tod_nxt;
+  logic [RES_W-1:0] res_r, res_nxt;
+  incr_t incr_r, incr_nxt;
+  frac_t incr_stage_r, incr_stage_nxt;
+
+  sec_t shadow_sec_r, shadow_sec_nxt;
+  nsec_t shadow_nsec_r, shadow_nsec_nxt;
+  corr_t shadow_res_r, shadow_res_nxt;
+
+  logic [SLEW_TOTAL_W-1:0] slew_total_r, slew_total_nxt;
+  logic [SLEW_RATE_W-1:0] slew_rate_r, slew_rate_nxt;
+  logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
+  logic slew_neg_r, slew_neg_nxt;
+  logic slew_big_r, slew_big_nxt;
+
+  jump_state_e jump_state_r, jump_state_nxt;
+  logic jump_load_r, jump_load_nxt;
+  logic jump_fold_r, jump_fold_nxt;
+  logic [HOLD_W-1:0] hold_r, hold_nxt;
+  logic [1:0] epoch_gray_r, epoch_gray_nxt;
+  logic step_pulse_r;
+  logic [GRAY_W-1:0] res_gray_r, res_gray_nxt;
+
+  // ==========================================================================
+  // Access decode and refusals
+  // ==========================================================================
+  reg_word_e reg_word;
+  logic reg_access;
+  logic reg_mapped;
+  logic [CMD_W-1:0] cmd;
+  logic cmd_several;
+  logic cmd_jump;
+  logic jump_pending;
+  logic shadow_nsec_bad;
+  logic cmd_refused;
+  logic shadow_word;
+  logic reg_write;
+
+  assign reg_word = reg_word_e'(i_reg.addr[5:2]);
+  assign reg_access = i_reg.wr | i_reg.rd;
+  assign reg_mapped = i_reg.addr[5:2] <= REG_SLEW_RATE;
+
+  assign cmd = i_reg.wdata[CMD_W-1:0];
+  assign cmd_several = (cmd & (cmd - 1'b1)) != '0;
+  assign cmd_jump = cmd[CMD_LOAD] | cmd[CMD_STEP];
+  assign jump_pending = jump_state_r != JUMP_IDLE;
+  assign shadow_nsec_bad = shadow_nsec_r >= NSEC_PER_SEC;
+  assign cmd_refused = cmd_several
+      | (cmd_jump & (jump_pending | shadow_nsec_bad))
+      | (cmd[CMD_CAPTURE] & jump_pending);
+  assign shadow_word = (reg_word == REG_SEC_HI) | (reg_word == REG_SEC_LO) | (reg_word == REG_NSEC);
+
+  always_comb begin
+    o_reg_err = 1'b0;
+    if (reg_access && !reg_mapped) begin
+      o_reg_err = 1'b1;
+    end else if (i_reg.wr && reg_word == REG_CMD) begin
+      o_reg_err = cmd_refused;
+    end else if (i_reg.wr && shadow_word) begin
+      o_reg_err = jump_pending;
+    end
+  end
+
+  assign reg_write = i_reg.wr & ~o_reg_err;
+
+  // accepted writes
+  logic write_cmd;
+  logic write_incr_frac;
+  logic write_incr_ns;
+  logic write_sec_hi;
+  logic write_sec_lo;
+  logic write_nsec;
+  logic write_slew_total;
+  logic write_slew_rate;
+  logic do_capture;
+  logic do_jump;
+  logic do_slew;
+
+  assign write_cmd = reg_write & (reg_word == REG_CMD);
+  assign write_incr_frac = reg_write & (reg_word == REG_INCR_FRAC);
+  assign write_incr_ns = reg_write & (reg_word == REG_INCR_NS);
+  assign write_sec_hi = reg_write & (reg_word == REG_SEC_HI);
+  assign write_sec_lo = reg_write & (reg_word == REG_SEC_LO);
+  assign write_nsec = reg_write & (reg_word == REG_NSEC);
+  assign write_slew_total = reg_write & (reg_word == REG_SLEW_TOTAL);
+  assign write_slew_rate = reg_write & (reg_word == REG_SLEW_RATE);
+  assign do_capture = write_cmd & cmd[CMD_CAPTURE];
+  assign do_jump = write_cmd & cmd_jump;
+  assign do_slew = write_cmd & cmd[CMD_SLEW];
+
+  // ==========================================================================
+  // Register read
+  // ==========================================================================
+  logic slew_active;
+  logic [1:0] epoch_binary;
+
+  assign slew_active  = slew_mag_r != '0;
+  assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
+
+  always_comb begin
+    o_reg_rdata = '0;
+    case (reg_word)
+      REG_STATUS:     o_reg_rdata = {26'd0, epoch_binary, 2'd0, slew_active, jump_pending};
+      REG_INCR_FRAC:  o_reg_rdata = incr_stage_r;
+      REG_INCR_NS:    o_reg_rdata = {30'd0, incr_r.nsec};
+      REG_SEC_HI:     o_reg_rdata = {16'd0, shadow_sec_r[SEC_W-1:32]};
+      REG_SEC_LO:     o_reg_rdata = shadow_sec_r[31:0];
+      REG_NSEC:       o_reg_rdata = {2'd0, shadow_nsec_r};
+      REG_RES_HI:     o_reg_rdata = shadow_res_r[CORR_W-1:32];
+      REG_RES_LO:     o_reg_rdata = shadow_res_r[31:0];
+      REG_SLEW_TOTAL: o_reg_rdata = slew_total_r;
+      REG_SLEW_RATE:  o_reg_rdata = {1'b0, slew_rate_r};
+      default:        o_reg_rdata = '0;
+    endcase
+  end
+
+  // ==========================================================================
+  // Increment and shadows
+  // ==========================================================================
+  always_comb begin
+    incr_stage_nxt = write_incr_frac ? i_reg.wdata : incr_stage_r;
+    incr_nxt = incr_r;
+    if (write_incr_ns) begin
+      incr_nxt = '{nsec: i_reg.wdata[INCR_NS_W-1:0], frac: incr_stage_r};
+    end
+  end
+
+  always_comb begin
+    shadow_sec_nxt  = shadow_sec_r;
+    shadow_nsec_nxt = shadow_nsec_r;
+    shadow_res_nxt  = shadow_res_r;
+    if (do_capture) begin
+      shadow_sec_nxt  = tod_r.sec;
+      shadow_nsec_nxt = tod_r.nsec;
+      shadow_res_nxt  = res_r[RES_W-1:RES_HIDDEN_W];
+    end
+    if (write_sec_hi) begin
+      shadow_sec_nxt[SEC_W-1:32] = i_reg.wdata[SEC_W-33:0];
+    end
+    if (write_sec_lo) begin
+      shadow_sec_nxt[31:0] = i_reg.wdata;
+    end
+    if (write_nsec) begin
+      shadow_nsec_nxt = i_reg.wdata[NSEC_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Load and step scheduling
+  // ==========================================================================
+  logic jump_fire;
+  logic fire_load;
+  logic fire_step;
+  logic fire_fold;
+
+  assign jump_fire = (jump_state_r == JUMP_ARMED) && (hold_r == '0);
+  assign fire_load = jump_fire & jump_load_r;
+  assign fire_step = jump_fire & ~jump_load_r;
+  assign fire_fold = fire_step & jump_fold_r;
+
+  always_comb begin
+    jump_state_nxt = jump_state_r;
+    jump_load_nxt  = jump_load_r;
+    jump_fold_nxt  = jump_fold_r;
+    case (jump_state_r)
+      JUMP_IDLE: begin
+        if (do_jump) begin
+          jump_state_nxt = JUMP_WAIT;
+          jump_load_nxt  = cmd[CMD_LOAD];
+        end
+      end
+      JUMP_WAIT: begin
+        jump_state_nxt = JUMP_ARMED;
+        jump_fold_nxt  = shadow_nsec_r >= FOLD_NSEC;
+      end
+      JUMP_ARMED: begin
+        if (jump_fire) begin
+          jump_state_nxt = JUMP_IDLE;
+        end
+      end
+      default: jump_state_nxt = JUMP_IDLE;
+    endcase
+  end
+
+  always_comb begin
+    hold_nxt = hold_r;
+    if (jump_fire) begin
+      hold_nxt = JUMP_HOLD;
+    end else if (hold_r != '0) begin
+      hold_nxt = hold_r - 1'b1;
+    end
+  end
+
+  assign epoch_gray_nxt = jump_fire ? {epoch_gray_r[0], ~epoch_gray_r[1]} : epoch_gray_r;
+
+  // ==========================================================================
+  // Slew
+  // ==========================================================================
+  logic [SLEW_RATE_W-1:0] slew_amount;
+  logic [SLEW_RATE_W-1:0] rate_next;
+  logic [SLEW_TOTAL_W-1:0] slew_total_abs;
+  logic [SLEW_TOTAL_W:0] rate_pair;
+  logic slew_mag_covers;
+
+  assign slew_amount = slew_big_r ? slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0];
+  assign slew_total_nxt = write_slew_total ? i_reg.wdata : slew_total_r;
+  assign slew_rate_nxt = write_slew_rate ? i_reg.wdata[SLEW_RATE_W-1:0] : slew_rate_r;
+  assign rate_next = slew_rate_nxt;
+  assign slew_total_abs = slew_total_r[SLEW_TOTAL_W-1] ? -slew_total_r : slew_total_r;
+
+  // what is left after this edge still covers the next edge's rate
+  assign rate_pair = {1'b0, slew_rate_r} + {1'b0, rate_next};
+  assign slew_mag_covers = (slew_mag_r[SLEW_MAG_W-1:FRAC_W] != '0)
+      || ({1'b0, slew_mag_r[FRAC_W-1:0]} >= rate_pair);
+
+  always_comb begin
+    slew_neg_nxt = slew_neg_r;
+    if (do_slew) begin
+      slew_mag_nxt = {slew_total_abs, {FRAC_W{1'b0}}};
+      slew_neg_nxt = slew_total_r[SLEW_TOTAL_W-1];
+      slew_big_nxt = (slew_total_r != '0) || (rate_next == '0);
+    end else if (slew_big_r) begin
+      slew_mag_nxt = slew_mag_r - SLEW_MAG_W'(slew_rate_r);
+      slew_big_nxt = slew_mag_covers;
+    end else begin
+      slew_mag_nxt = '0;
+      slew_big_nxt = rate_next == '0;
+    end
+  end
+
+  // ==========================================================================
+  // Time-of-day update
+  // ==========================================================================
+  // The sum and the sum minus one second are formed in parallel from a
+  // carry-save tree, so only one carry chain sits before the select.
+  function automatic logic [SUM_W-1:0] csa_sum(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                               input logic [SUM_W-1:0] c);
+    return a ^ b ^ c;
+  endfunction
+
+  function automatic logic [SUM_W-1:0] csa_carry(
+      input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b, input logic [SUM_W-1:0] c);
+    return ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  logic [SUM_W-1:0] tod_term;
+  logic [SUM_W-1:0] incr_term;
+  logic [SUM_W-1:0] slew_term;
+  logic [SUM_W-1:0] step_term;
+  logic [SUM_W-1:0] keep_bias;
+  logic [SUM_W-1:0] wrap_bias;
+  logic [SUM_W-1:0] first_sum;
+  logic [SUM_W-1:0] first_carry;
+  logic [SUM_W-1:0] second_sum;
+  logic [SUM_W-1:0] second_carry;
+  logic [SUM_W-1:0] keep_sum;
+  logic [SUM_W-1:0] keep_carry;
+  logic [SUM_W-1:0] wrap_sum;
+  logic [SUM_W-1:0] wrap_carry;
+  logic [SUM_W-1:0] sum_keep;
+  logic [SUM_W-1:0] sum_wrap;
+  logic wrap_up;
+  logic wrap_down;
+
+  // operands
+  assign tod_term = {2'b00, tod_r.nsec, tod_r.frac};
+  assign incr_term = SUM_W'(incr_r);
+  assign slew_term = SUM_W'(slew_amount) ^ {SUM_W{slew_neg_r}};
+  assign step_term = fire_step ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
+  assign keep_bias = fire_fold ? SUM_MINUS_ONE : '0;
+  assign wrap_bias = fire_fold ? SUM_MINUS_TWO : SUM_MINUS_ONE;
+
+  // carry-save tree, with the slew sign as the free carry bit
+  assign first_sum = csa_sum(tod_term, incr_term, slew_term);
+  assign first_carry = csa_carry(tod_term, incr_term, slew_term) | SUM_W'(slew_neg_r);
+  assign second_sum = csa_sum(first_sum, first_carry, step_term);
+  assign second_carry = csa_carry(first_sum, first_carry, step_term);
+  assign keep_sum = csa_sum(second_sum, second_carry, keep_bias);
+  assign keep_carry = csa_carry(second_sum, second_carry, keep_bias);
+  assign wrap_sum = csa_sum(second_sum, second_carry, wrap_bias);
+  assign wrap_carry = csa_carry(second_sum, second_carry, wrap_bias);
+
+  // final adders
+  assign sum_keep = keep_sum + keep_carry;
+  assign sum_wrap = wrap_sum + wrap_carry;
+  assign wrap_up = ~sum_wrap[SUM_W-1];
+  assign wrap_down = sum_keep[SUM_W-1];
+
+  // seconds
+  sec_t sec_base;
+  sec_t sec_up;
+  sec_t sec_down;
+
+  assign sec_base = tod_r.sec + (fire_step ? shadow_sec_r : '0) + SEC_W'(fire_fold);
+  assign sec_up   = sec_base + 1'b1;
+  assign sec_down = sec_base - 1'b1;
+
+  always_comb begin
+    if (fire_load) begin
+      tod_nxt = '{sec: shadow_sec_r, nsec: shadow_nsec_r, frac: '0};
+    end else if (wrap_up) begin
+      tod_nxt = '{sec: sec_up, nsec: sum_wrap[SUM_W-3:FRAC_W], frac: sum_wrap[FRAC_W-1:0]};
+    end else if (wrap_down) begin
+      tod_nxt = '{
+          sec: sec_down,
+          nsec: {BORROW_NSEC[NSEC_W-1:BORROW_W], sum_keep[FRAC_W+BORROW_W-1:FRAC_W]},
+          frac: sum_keep[FRAC_W-1:0]
+      };
+    end else begin
+      tod_nxt = '{sec: sec_base, nsec: sum_keep[SUM_W-3:FRAC_W], frac: sum_keep[FRAC_W-1:0]};
+    end
+  end
+
+  // ==========================================================================
+  // Residence counter
+  // ==========================================================================
+  function automatic logic [GRAY_W-1:0] to_gray(input logic [GRAY_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  assign res_nxt = res_r + RES_W'(incr_r);
+  assign res_gray_nxt = to_gray(res_nxt[GRAY_LSB+:GRAY_W]);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tod_r         <= '0;
+      res_r         <= '0;
+      incr_r        <= INCR_NOMINAL;
+      incr_stage_r  <= INCR_NOMINAL.frac;
+      shadow_sec_r  <= '0;
+      shadow_nsec_r <= '0;
+      shadow_res_r  <= '0;
+      slew_total_r  <= '0;
+      slew_rate_r   <= '0;
+      slew_mag_r    <= '0;
+      slew_neg_r    <= 1'b0;
+      slew_big_r    <= 1'b1;
+      jump_state_r  <= JUMP_IDLE;
+      jump_load_r   <= 1'b0;
+      jump_fold_r   <= 1'b0;
+      hold_r        <= '0;
+      epoch_gray_r  <= '0;
+      step_pulse_r  <= 1'b0;
+      res_gray_r    <= '0;
+    end else begin
+      tod_r         <= tod_nxt;
+      res_r         <= res_nxt;
+      incr_r        <= incr_nxt;
+      incr_stage_r  <= incr_stage_nxt;
+      shadow_sec_r  <= shadow_sec_nxt;
+      shadow_nsec_r <= shadow_nsec_nxt;
+      shadow_res_r  <= shadow_res_nxt;
+      slew_total_r  <= slew_total_nxt;
+      slew_rate_r   <= slew_rate_nxt;
+      slew_mag_r    <= slew_mag_nxt;
+      slew_neg_r    <= slew_neg_nxt;
+      slew_big_r    <= slew_big_nxt;
+      jump_state_r  <= jump_state_nxt;
+      jump_load_r   <= jump_load_nxt;
+      jump_fold_r   <= jump_fold_nxt;
+      hold_r        <= hold_nxt;
+      epoch_gray_r  <= epoch_gray_nxt;
+      step_pulse_r  <= jump_fire;
+      res_gray_r    <= res_gray_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_tod = tod_r;
+  assign o_res = res_r[RES_W-1:RES_HIDDEN_W];
+  assign o_res_gray = res_gray_r;
+  assign o_epoch_gray = epoch_gray_r;
+  assign o_step_pulse = step_pulse_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking check_clock @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  logic past_valid_r;
+  logic [GRAY_W-1:0] res_gray_past_r;
+  logic [1:0] epoch_gray_past_r;
+  logic res_gray_single;
+  logic epoch_gray_single;
+  logic epoch_moved;
+
+  always_ff @(posedge i_clk) begin
+    past_valid_r <= i_rst_n;
+    res_gray_past_r <= o_res_gray;
+    epoch_gray_past_r <= o_epoch_gray;
+  end
+
+  assign res_gray_single = $countones(o_res_gray ^ res_gray_past_r) <= 1;
+  assign epoch_gray_single = $countones(o_epoch_gray ^ epoch_gray_past_r) <= 1;
+  assign epoch_moved = o_epoch_gray != epoch_gray_past_r;
+
+  // time of day
+  a_nsec_range :
+  assert property (tod_r.nsec < NSEC_PER_SEC);
+  a_wrap_range :
+  assert property (wrap_up |-> sum_wrap[SUM_W-1:SUM_W-2] == 2'b00);
+  a_wrap_nsec :
+  assert property (wrap_up |-> sum_wrap[SUM_W-3:FRAC_W] < NSEC_PER_SEC);
+  a_borrow_range :
+  assert property (wrap_down |-> &sum_keep[SUM_W-1:FRAC_W+BORROW_W]);
+
+  // residence counter
+  a_res_gray_step :
+  assert property (past_valid_r |-> res_gray_single);
+  a_res_gray_value :
+  assert property (o_res_gray == to_gray(o_res[RES_GRAY_LSB+:GRAY_W]));
+
+  // load and step
+  a_epoch_step :
+  assert property (past_valid_r |-> epoch_gray_single);
+  a_epoch_pulse :
+  assert property (past_valid_r |-> o_step_pulse == epoch_moved);
+  a_jump_spacing :
+  assert property (jump_fire |=> !jump_fire [* JUMP_HOLD]);
+  a_jump_wait :
+  assert property (jump_state_r == JUMP_WAIT |=> jump_state_r == JUMP_ARMED);
+  a_jump_state :
+  assert property (jump_state_r inside {JUMP_IDLE, JUMP_WAIT, JUMP_ARMED});
+  a_jump_nsec :
+  assert property (jump_pending |-> shadow_nsec_r < NSEC_PER_SEC);
+  a_shadow_sec_hold :
+  assert property (jump_pending |=> $stable(shadow_sec_r));
+  a_shadow_nsec_hold :
+  assert property (jump_pending |=> $stable(shadow_nsec_r));
+
+  // slew
+  a_slew_big :
+  assert property (slew_big_r == (slew_mag_r >= SLEW_MAG_W'(slew_rate_r)));
+  a_slew_shrinks :
+  assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
+
+  // register access
+  a_access_one :
+  assert property (!(i_reg.wr && i_reg.rd));
+  a_err_access :
+  assert property (o_reg_err |-> reg_access);
+`endif
+
+endmodule
