@@ -495,8 +495,8 @@ arrives sooner waits, and PHC_STATUS.PENDING is set while it waits. The step val
 as a 48-bit two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of
 −0.3 s is written as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step
 epoch at F and sets the STEP_DONE interrupt cause. A running slew adds its amount at a step edge as at any
-other edge. At a load edge the slew amount is not added and the remainder is kept, so the slew goes on
-from the loaded time.
+other edge. At a load edge the time of day is exactly the shadow time, and the slew amount of that edge
+is taken from the remainder without being added.
 
 Egress operands
 ---------------
@@ -1439,7 +1439,7 @@ Requests that meet on one register or resource have the outcomes below.
    * - Increment write and a load or step
      - The effect edge adds the increment in force at that edge, as every other edge does
    * - Slew running and a load or step
-     - Both apply, the slew continues with its remainder
+     - Both apply and the slew continues. The amount of a load edge is lost (section 9.2)
    * - Hardware event and a W1C write to the same status bit
      - The bit stays set
    * - Queue push and a TSQ_TAG read
