@@ -350,12 +350,14 @@ byte leaves. In detail:
 
 * A frame is edited only if frame byte 63 has entered as data no later than the cycle in which the frame's
   first edited byte leaves. A shorter frame is never edited.
-* A control character inside a field that would be written, or a frame that ends before the last byte of
-  that field plus four bytes, cancels that field and every later edit of the frame. Edits already made
+* A control character inside a field that would be written or in the four bytes after it, or a frame that
+  ends before the last byte of that field plus four bytes, cancels that field and every later edit of the
+  frame. Those four bytes must have entered as data so that the field can never overlap the FCS. Edits already made
   stay, and the FCS update covers them, so the FCS status of the frame is preserved.
-* On UDP/IPv4 the checksum edit reads the old flagField and correctionField, so a control character in
-  either of them, or a frame that ends before correctionField plus four bytes, cancels every edit of the
-  frame. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only,
+* On UDP/IPv4 with a non-zero received checksum, the checksum edit reads the old flagField and
+  correctionField, so a control character in either of them or in the four bytes after correctionField,
+  or a frame that ends before correctionField plus four bytes, cancels every edit of the frame, whatever
+  the action writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only,
   and the checksum then does not match, which matters only for a frame that already carries a control
   character or ends early.
 * A start that arrives on the input while words of two earlier frames are still in the first five words
