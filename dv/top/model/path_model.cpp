@@ -35,6 +35,8 @@ constexpr int PTP_CORR = 8;
 constexpr int PTP_ORIGIN = 34;
 constexpr int PTP_CORR_BYTES = 8;
 constexpr int PTP_ORIGIN_BYTES = 10;
+constexpr int PTP_FLAGS_BYTES = 2;
+constexpr int PTP_CANDIDATE_BYTES = 4;
 constexpr int PTP_MIN_LENGTH = 44;
 constexpr uint8_t TWO_STEP_MASK = 0x02;
 
@@ -42,7 +44,7 @@ constexpr long MIN_EDIT_FRAME = 64;
 constexpr long FCS_BYTES = 4;
 constexpr long LOFF_MAX = 2047;
 constexpr long EDIT_LEAD_WORDS = 5;
-constexpr long DESC_HOLD_WORDS = 4;
+constexpr long DESC_HOLD_WORDS = 5;
 
 constexpr uint64_t NSEC_PER_SEC = 1000000000ull;
 constexpr uint64_t SEC_MASK = (1ull << 48) - 1;
@@ -89,7 +91,7 @@ std::vector<Extent> track_frames(const std::vector<Word>& in) {
         }
         if (start) {
           current.end_loff = loff;
-          current.last_word = (lane == 0) ? i - 1 : i;
+          current.last_word = i - 1;
           frames.push_back(current);
           open = false;
         }
@@ -151,8 +153,8 @@ struct Desc {
   bool malformed = false;
 };
 
-// Classification reads only data bytes of the frame. A header byte that is missing or carries a control
-// character makes the frame a non-candidate.
+// Classification reads only data bytes of the frame. A frame with a control character or a missing byte
+// anywhere from byte 0 through messageLength is not a candidate.
 Desc parse(const FrameBytes& frame, int max_vlan) {
   Desc none;
   Desc desc;
@@ -212,7 +214,7 @@ Desc parse(const FrameBytes& frame, int max_vlan) {
   }
 
   // PTP common header
-  if (!frame.usable(desc.ptp, 4)) return none;
+  if (!frame.usable(0, desc.ptp + PTP_CANDIDATE_BYTES)) return none;
   desc.msg_type = frame.data(desc.ptp) & 0x0F;
   if ((frame.data(desc.ptp + 1) & 0x0F) != PTP_VERSION || desc.msg_type > 3) return none;
   const long message_length = frame.u16(desc.ptp + 2);
@@ -341,7 +343,7 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
   std::vector<Field> fields;
   if (corr_planned || insert_planned) {
     if (desc.cls == CLS_IPV4 && !desc.csum_zero) fields.push_back({FIELD_CSUM, desc.udp + 6, desc.udp + 7});
-    if (insert_planned) fields.push_back({FIELD_FLAGS, p + PTP_FLAGS, p + PTP_FLAGS});
+    if (insert_planned) fields.push_back({FIELD_FLAGS, p + PTP_FLAGS, p + PTP_FLAGS + PTP_FLAGS_BYTES - 1});
     if (corr_planned) fields.push_back({FIELD_CORR, p + PTP_CORR, p + PTP_CORR + PTP_CORR_BYTES - 1});
     if (insert_planned) fields.push_back({FIELD_ORIGIN, p + PTP_ORIGIN, p + PTP_ORIGIN + PTP_ORIGIN_BYTES - 1});
     if (desc.cls == CLS_IPV6 && desc.trailer) {
@@ -361,6 +363,7 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
   }
   if (fields.empty() || (desc.cls == CLS_IPV6 && !desc.trailer)) {
     edit->count = COUNT_SKIPPED;
+    edit->error_char = ingress && sub_add;
     return;
   }
 
@@ -427,13 +430,20 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
     trailer_new = static_cast<uint16_t>(~ones_sum(terms));
   }
 
-  // Fields in wire order; a cut or control character stops this field and every later one
+  // Fields in wire order; a cut or control character stops this field and every later one. The IPv4
+  // checksum also reads the old flagField and correctionField, whether the action writes them or not.
   bool cancelled = false;
   bool written = false;
   bool corr_written = false;
+  auto blocked = [&](long first, long last) {
+    if (n < last + 1 + FCS_BYTES) return true;
+    for (long b = first; b <= last; ++b)
+      if (frame.control(b)) return true;
+    return false;
+  };
   for (const Field& field : fields) {
-    bool cut = n < field.last + 1 + FCS_BYTES;
-    for (long b = field.first; b <= field.last && !cut; ++b) cut = frame.control(b);
+    bool cut = blocked(field.first, field.last);
+    if (field.kind == FIELD_CSUM) cut = cut || blocked(p + PTP_FLAGS, p + PTP_CORR + PTP_CORR_BYTES - 1);
     if (cut) {
       cancelled = true;
       break;

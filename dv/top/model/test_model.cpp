@@ -739,7 +739,7 @@ static void test_third_start() {
   place(p, small, false);
   place(p, small, false);
   place(p, small, false);
-  idles(p, 1);
+  idles(p, 2);
   place(p, small, false);
   idles(p, 8);
   Sample s = egress_sample();
@@ -830,6 +830,313 @@ static void test_vlan() {
   d = run_one(false, four, false, s, &seen);
   check_eq(udp4_status(seen.data, 18, 38, 52), 0xFFFFu, "tagged ipv4 checksum");
   check(fcs_good(seen.data) && count_of(d) == 1, "tagged ipv4 edited");
+}
+
+
+// ============================================================================
+// Settled rules: candidates, IPv4 reads, unwritten fields, IPv6 skip, third start
+// ============================================================================
+static PathDetail run_marked(bool ingress, const Bytes& f, bool lane4, const std::vector<size_t>& marks,
+                             const Sample& s, Seen* seen) {
+  Placed p;
+  idles(p, LEAD);
+  place(p, f, lane4);
+  idles(p, 12);
+  for (size_t byte : marks) {
+    const size_t loff = byte + (lane4 ? 4 : 0);
+    p.words[LEAD + 1 + loff / 8].ctrl |= static_cast<uint8_t>(1u << (loff % 8));
+  }
+  PathDetail d = agr_model::run_path_detail(ingress, p.words, [&](size_t) { return s; });
+  *seen = extract(d.result.out, LEAD, lane4, f.size());
+  return d;
+}
+
+// Data unchanged and the control bits exactly at the marks
+static bool passes(const Bytes& f, const Seen& seen, const std::vector<size_t>& marks) {
+  if (seen.data != f) return false;
+  for (size_t b = 0; b < f.size(); ++b) {
+    bool marked = false;
+    for (size_t m : marks) marked = marked || m == b;
+    if (seen.control[b] != marked) return false;
+  }
+  return true;
+}
+
+static Bytes truncated(const Bytes& frame, size_t body) {
+  Bytes f(frame.begin(), frame.begin() + static_cast<long>(body));
+  append_fcs(f);
+  return f;
+}
+
+// A control character anywhere from byte 0 through H+3, or an end before H+3, is not a candidate
+static void test_candidate_header() {
+  Ptp m;
+  const Bytes f = l2_frame(m);
+  Sample s = egress_sample();
+  s.corr = 0x42;
+  s.settings.actions[0] = Action{true, 2, false};
+  Seen seen;
+  for (size_t byte : {size_t{3}, size_t{12}, size_t{15}, size_t{17}}) {
+    const std::string tag = "control at byte " + std::to_string(byte);
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      PathDetail d = run_marked(false, f, lane4, {byte}, s, &seen);
+      check(passes(f, seen, {byte}), tag + " egress passes");
+      check(d.frames[0].cls == 0 && count_of(d) == 0, tag + " egress not a candidate");
+      check_eq(d.result.events.edited + d.result.events.skipped + d.result.events.errored, 0, tag + " counts");
+    }
+    Sample in = s;
+    in.settings.actions[0] = Action{false, 1, false};
+    PathDetail d = run_marked(true, f, false, {byte}, in, &seen);
+    check(passes(f, seen, {byte}) && !d.frames[0].error_char, tag + " ingress no error character");
+    check(count_of(d) == 0, tag + " ingress not counted");
+  }
+
+  // domainNumber (H+4) is past the candidate check and is not written
+  PathDetail d = run_marked(false, f, false, {18}, s, &seen);
+  check_eq(get_n(seen.data, 22, 8), 0x10042ull, "control at H+4 corrected");
+  check(seen.control[18] && fcs_good(seen.data) && count_of(d) == 1, "control at H+4 edited");
+
+  // IPv4 identification sits inside the header range
+  const Bytes g = ipv4_ptp(m, 5, false);
+  d = run_marked(false, g, false, {18}, s, &seen);
+  check(passes(g, seen, {18}) && d.frames[0].cls == 0 && count_of(d) == 0, "control in ipv4 header");
+
+  // A frame of 17 bytes ends before H+3 = 17; one of 18 bytes is a candidate and a runt
+  const Bytes short17(f.begin(), f.begin() + 17);
+  d = run_one(false, short17, false, s, &seen);
+  check(seen.data == short17 && d.frames[0].cls == 0 && count_of(d) == 0, "end before H+3");
+  const Bytes short18(f.begin(), f.begin() + 18);
+  d = run_one(false, short18, false, s, &seen);
+  check(seen.data == short18 && d.frames[0].cls == 1 && count_of(d) == 3, "end at H+3 runt");
+  Sample in = s;
+  in.settings.actions[0] = Action{false, 1, false};
+  d = run_one(true, short17, false, in, &seen);
+  check(seen.data == short17 && !seen.control[16] && count_of(d) == 0, "ingress end before H+3");
+  d = run_one(true, short18, false, in, &seen);
+  check(seen.control[17] && seen.data[17] == 0xFE && count_of(d) == 3, "ingress end at H+3 error character");
+}
+
+// Edited IPv4 frame with a checksum over the whole datagram, old originTimestamp as zero
+static uint32_t ipv4_expected_checksum(Bytes full, size_t udp, size_t p, size_t udp_length, uint8_t flags,
+                                       uint64_t corr, bool insert, uint64_t sec, uint32_t nsec) {
+  full[p + 6] = flags;
+  for (int k = 0; k < 8; ++k) full[p + 8 + k] = static_cast<uint8_t>(corr >> (8 * (7 - k)));
+  for (int k = 0; k < 10; ++k) {
+    const uint64_t origin = k < 6 ? sec >> (8 * (5 - k)) : nsec >> (8 * (9 - k));
+    if (insert) full[p + 34 + k] = static_cast<uint8_t>(origin);
+  }
+  full[udp + 6] = full[udp + 7] = 0;
+  uint32_t csum = ~udp4_status(full, 14, udp, udp_length) & 0xFFFF;
+  return csum == 0 ? 0xFFFF : csum;
+}
+
+// The IPv4 checksum reads flagField and correctionField: trouble there cancels every edit
+static void test_ipv4_reads() {
+  Ptp m;
+  m.corr = 0x0000000000FE0000ull;
+  const Bytes f = ipv4_ptp(m, 5, false);
+  const size_t p = 42;
+  Sample s = egress_sample();
+  s.corr = 0x1234;
+  s.tod = {6, 7, 0};
+  Seen seen;
+
+  // flagField low byte under add
+  s.settings.actions[0] = Action{false, 2, false};
+  PathDetail d = run_marked(false, f, false, {p + 7}, s, &seen);
+  check(passes(f, seen, {p + 7}) && count_of(d) == 3, "ipv4 control in flagField cancels add");
+  s.settings.actions[0] = Action{false, 1, false};
+  d = run_marked(true, f, true, {p + 7}, s, &seen);
+  check(seen.control[f.size() - 1] && seen.data[f.size() - 1] == 0xFE && count_of(d) == 3,
+        "ipv4 ingress control in flagField error character");
+  for (size_t b = 0; b + 1 < f.size(); ++b) check_eq(seen.data[b], f[b], "ipv4 ingress flagField body");
+
+  // correctionField under insert without asymmetry
+  s.settings.actions[0] = Action{false, 3, false};
+  d = run_marked(false, f, false, {p + 13}, s, &seen);
+  check(passes(f, seen, {p + 13}) && count_of(d) == 3, "ipv4 control in correctionField cancels insert");
+
+  // Zero checksum: no checksum edit, so an unwritten flag byte cancels nothing
+  const Bytes z = ipv4_ptp(m, 5, true);
+  s.settings.actions[0] = Action{false, 2, false};
+  d = run_marked(false, z, false, {p + 7}, s, &seen);
+  check_eq(get_n(seen.data, p + 8, 8), 0xFE0000ull + 0x1234, "zero checksum flag control corrected");
+  check(fcs_good(seen.data) && count_of(d) == 1, "zero checksum flag control edited");
+
+  // End before correctionField plus four bytes: IHL 15 puts H at 82, so 101 bytes is cut and 102 is not
+  Ptp q;
+  q.corr = 0x500;
+  const Bytes full = ipv4_frame(ptp_message(q), 15, false);
+  const size_t udp = 74;
+  const size_t h = 82;
+  s.tod = {0x0102030405ull, 999999000u, 0};
+  s.settings.asym = 0x300;
+  s.settings.actions[0] = Action{false, 3, true};
+  const Bytes cut = truncated(full, h + 15);
+  check_eq(cut.size(), size_t{101}, "cut size");
+  d = run_one(false, cut, false, s, &seen);
+  check(seen.data == cut && count_of(d) == 3, "ipv4 cut correctionField cancels every edit");
+
+  const Bytes kept = truncated(full, h + 16);
+  d = run_one(false, kept, false, s, &seen);
+  const uint32_t csum = ipv4_expected_checksum(full, udp, h, 52, 0x00, 0x500 - 0x300, true, 0x0102030405ull,
+                                               999999000u);
+  check_eq(get_n(seen.data, udp + 6, 2), uint64_t{csum}, "ipv4 origin cut checksum keeps every delta");
+  check_eq(seen.data[h + 6], uint8_t{0x00}, "ipv4 origin cut flags");
+  check_eq(get_n(seen.data, h + 8, 8), 0x200ull, "ipv4 origin cut correction");
+  check(fcs_good(seen.data) && count_of(d) == 3, "ipv4 origin cut errored with good fcs");
+  check_only(kept, seen, {{udp + 6, udp + 8}, {h + 6, h + 7}, {h + 8, h + 16}}, "ipv4 origin cut");
+}
+
+// A control character in a field that the action does not write cancels nothing
+static void test_unwritten_field() {
+  Ptp m;
+  m.corr = 0x0000FE0000000000ull;
+  const Bytes f = l2_frame(m);
+  Sample s = egress_sample();
+  s.tod = {0x10, 20, 0};
+  s.settings.actions[0] = Action{false, 3, false};
+  Seen seen;
+  PathDetail d = run_marked(false, f, true, {24}, s, &seen);
+  check_eq(seen.data[20], uint8_t{0x00}, "unwritten control flags");
+  check_eq(get_n(seen.data, 22, 8), m.corr, "unwritten control correction kept");
+  check_eq(get_n(seen.data, 48, 6), 0x10ull, "unwritten control origin seconds");
+  check_eq(get_n(seen.data, 54, 4), 20ull, "unwritten control origin nanoseconds");
+  check(seen.control[24] && fcs_good(seen.data) && count_of(d) == 1, "unwritten control edited");
+
+  // flagField is written whole under insert, so its second byte cancels the insert
+  Ptp two;
+  const Bytes g = l2_frame(two);
+  d = run_marked(false, g, false, {21}, s, &seen);
+  check(passes(g, seen, {21}) && count_of(d) == 3, "control in flagField byte 1 cancels insert");
+
+  // Queue only with a control character in correctionField is skipped
+  s.settings.actions[0] = Action{true, 0, false};
+  d = run_marked(true, f, false, {24}, s, &seen);
+  check(passes(f, seen, {24}) && count_of(d) == 2 && !d.frames[0].error_char, "queue only control skipped");
+}
+
+// Ingress UDP/IPv6 without a trailer: subtract or add gets the error character and is skipped
+static void test_ipv6_no_trailer_ingress() {
+  Ptp m;
+  Bytes f = ipv6_frame(ptp_message(m), false, false, 0);
+  append_fcs(f);
+  const size_t last = f.size() - 1;
+  Sample s = egress_sample();
+  s.corr = 0x1234;
+  Seen seen;
+  for (int op = 1; op <= 2; ++op) {
+    s.settings.actions[0] = Action{op == 1, op, false};
+    PathDetail d = run_one(true, f, op == 2, s, &seen);
+    const std::string tag = "ipv6 no trailer ingress op " + std::to_string(op);
+    for (size_t b = 0; b < last; ++b) check_eq(seen.data[b], f[b], tag + " body");
+    check(seen.control[last] && seen.data[last] == 0xFE, tag + " error character");
+    check(d.frames[0].error_char && d.result.events.skipped == 1 && d.result.events.errored == 0, tag + " skipped");
+  }
+  s.settings.actions[0] = Action{true, 3, true};
+  PathDetail d = run_one(true, f, false, s, &seen);
+  check(seen.data == f && !seen.control[last] && count_of(d) == 2, "ipv6 no trailer ingress insert");
+  s.settings.actions[0] = Action{false, 2, false};
+  d = run_one(false, f, false, s, &seen);
+  check(seen.data == f && !seen.control[last] && count_of(d) == 2, "ipv6 no trailer egress add");
+}
+
+// Third start: the frame two starts back ended at cycle c-5 or later
+static void test_third_start_window() {
+  const Bytes small = {1, 2, 3, 4, 5, 6, 7, 8};
+  Sample s = egress_sample();
+  for (int gap = 0; gap <= 2; ++gap) {
+    Placed p;
+    idles(p, LEAD);
+    place(p, small, false);
+    place(p, small, false);
+    idles(p, gap);
+    place(p, small, false);
+    idles(p, 8);
+    // first frame's terminate word is LEAD + 2, third start at LEAD + 6 + gap
+    PathDetail d = agr_model::run_path_detail(true, p.words, [&](size_t) { return s; });
+    const bool third = gap <= 1;
+    check_eq(d.frames.size(), size_t{3}, "window frames");
+    check_eq(uint64_t{d.frames[2].third_start}, uint64_t{third}, "third start gap " + std::to_string(gap));
+    check_eq(d.result.events.errored, uint64_t{third}, "window errored gap " + std::to_string(gap));
+    const Word& w = d.result.out[p.starts[2] + 1];
+    check_eq(w.ctrl, static_cast<uint8_t>(third ? 0x80 : 0x00), "window error control gap " + std::to_string(gap));
+  }
+
+  // A frame cut by a lane-4 start ends in the word before that start
+  for (int gap = 0; gap <= 1; ++gap) {
+    Placed p;
+    idles(p, LEAD);
+    std::vector<Word> cut = agr_model::frame_to_words(small, false);
+    p.words.push_back(cut[0]);
+    p.words.push_back(cut[1]);
+    std::vector<Word> second = agr_model::frame_to_words(small, true);
+    second[0].data = (second[0].data & 0xFFFFFFFF00000000ull) | 0x0D0C0B0Aull;
+    second[0].ctrl &= 0xF0;
+    p.words.insert(p.words.end(), second.begin(), second.end());
+    idles(p, 1 + gap);
+    place(p, small, false);
+    idles(p, 8);
+    // cut frame's last word is LEAD + 1, third start at LEAD + 6 + gap
+    PathDetail d = agr_model::run_path_detail(false, p.words, [&](size_t) { return s; });
+    check_eq(d.frames.size(), size_t{3}, "lane 4 cut frames");
+    check(!d.frames[0].terminated && d.frames[1].lane4, "lane 4 cut layout");
+    check_eq(uint64_t{d.frames[2].third_start}, uint64_t{gap == 0}, "lane 4 cut third start gap " +
+             std::to_string(gap));
+  }
+}
+
+// Slew at load and step edges, and writes to read-only registers
+static void test_phc_slew_edges() {
+  agr_model::Phc phc;
+  auto tod_is = [&](uint64_t n, uint64_t sec, uint32_t nsec, uint32_t frac) {
+    const agr_model::Tod t = phc.tod(n);
+    const std::string at = " at cycle " + std::to_string(n);
+    check_eq(t.sec, sec, "slew edge seconds" + at);
+    check_eq(t.nsec, nsec, "slew edge nanoseconds" + at);
+    check_eq(t.frac, frac, "slew edge fraction" + at);
+  };
+  auto status_is = [&](uint64_t n, uint32_t want) {
+    bool err = true;
+    check_eq(phc.read(n, 0x104, &err), want, "slew edge status at cycle " + std::to_string(n));
+    check(!err, "slew edge status error");
+  };
+  check(phc.write(10, 0x128, 0x40000000), "rate");
+  check(phc.write(11, 0x124, 1), "total");
+  check(phc.write(12, 0x114, 5), "seconds");
+  check(phc.write(13, 0x118, 0), "nanoseconds");
+  check(phc.write(14, 0x100, 0x8), "slew");
+  check(phc.write(15, 0x100, 0x2), "load");
+  status_is(17, 0x03);
+  tod_is(17, 0, 44, 0x051EB856);
+  tod_is(18, 5, 0, 0x00000000);
+  status_is(19, 0x12);
+  tod_is(19, 5, 2, 0xCF5C28F6);
+  status_is(20, 0x10);
+  tod_is(20, 5, 5, 0x9EB851EC);
+  tod_is(21, 5, 8, 0x2E147AE2);
+
+  check(phc.write(31, 0x114, 0), "step seconds");
+  check(phc.write(32, 0x118, 100), "step nanoseconds");
+  check(phc.write(78, 0x100, 0x4), "step");
+  check(phc.write(79, 0x100, 0x8), "second slew");
+  tod_is(80, 5, 159, 0x3851EB94);
+  status_is(81, 0x13);
+  tod_is(81, 5, 162, 0x07AE148A);
+  status_is(82, 0x22);
+  tod_is(82, 5, 264, 0xD70A3D80);
+  tod_is(83, 5, 267, 0xA6666676);
+  tod_is(84, 5, 270, 0x75C28F6C);
+  tod_is(85, 5, 273, 0x051EB862);
+  check_eq(phc.res(85), 0xD99999ull, "slew edge residence");
+
+  // Read-only registers take writes without an error and keep their value
+  check(phc.write(90, 0x104, 0xFFFFFFFF), "status write accepted");
+  check(phc.write(91, 0x11C, 0x5), "residence write accepted");
+  status_is(92, 0x20);
+  bool err = true;
+  check_eq(phc.read(93, 0x11C, &err), 0u, "residence unchanged");
+  check(!err, "residence read error");
 }
 
 // ============================================================================
@@ -991,7 +1298,13 @@ int main() {
   test_third_start();
   test_ingress_rules();
   test_vlan();
+  test_candidate_header();
+  test_ipv4_reads();
+  test_unwritten_field();
+  test_ipv6_no_trailer_ingress();
+  test_third_start_window();
   test_phc();
+  test_phc_slew_edges();
   if (failures != 0) {
     std::fprintf(stderr, "%d checks failed\n", failures);
     return 1;
