@@ -1,0 +1,290 @@
+#!/usr/bin/env python3
+# ============================================================================
+# ptp_frames.py: frame sets for the top-level testbench
+# ============================================================================
+"""Writes one text file per frame set. Each line holds a frame name and the
+frame bytes in hex, FCS included."""
+
+import argparse
+import os
+import struct
+import zlib
+
+from scapy.layers.inet import IP, IPOption, TCP, UDP
+from scapy.layers.inet6 import IPv6
+from scapy.layers.l2 import ARP, Dot1Q, Ether
+from scapy.packet import Raw
+
+# ----------------------------------------------------------------------------
+# PTP messages
+# ----------------------------------------------------------------------------
+SYNC = 0
+DELAY_REQ = 1
+PDELAY_REQ = 2
+PDELAY_RESP = 3
+FOLLOW_UP = 8
+DELAY_RESP = 9
+PDELAY_RESP_FOLLOW_UP = 10
+ANNOUNCE = 11
+SIGNALING = 12
+MANAGEMENT = 13
+
+EVENT_TYPES = (SYNC, DELAY_REQ, PDELAY_REQ, PDELAY_RESP)
+TYPE_NAMES = {
+    SYNC: "sync",
+    DELAY_REQ: "delay_req",
+    PDELAY_REQ: "pdelay_req",
+    PDELAY_RESP: "pdelay_resp",
+    FOLLOW_UP: "follow_up",
+    DELAY_RESP: "delay_resp",
+    PDELAY_RESP_FOLLOW_UP: "pdelay_resp_fu",
+    ANNOUNCE: "announce",
+    SIGNALING: "signaling",
+    MANAGEMENT: "management",
+}
+BODY_LENGTH = {
+    SYNC: 10,
+    DELAY_REQ: 10,
+    PDELAY_REQ: 20,
+    PDELAY_RESP: 20,
+    FOLLOW_UP: 10,
+    DELAY_RESP: 20,
+    PDELAY_RESP_FOLLOW_UP: 20,
+    ANNOUNCE: 30,
+    SIGNALING: 10,
+    MANAGEMENT: 14,
+}
+
+PTP_MAC = "01:1b:19:00:00:00"
+HOST_MAC = "02:00:5e:10:00:01"
+PTP_IP4 = "224.0.1.129"
+HOST_IP4 = "192.0.2.17"
+EVENT_PORT = 319
+GENERAL_PORT = 320
+
+
+def ptp_message(msg_type,
+                seq_id=1,
+                domain=24,
+                two_step=False,
+                correction=0,
+                origin=(0, 0),
+                version=2,
+                length=None,
+                body=None):
+    """PTP header plus body, with messageLength covering both."""
+    if body is None:
+        sec, nsec = origin
+        body = struct.pack(">HIL", sec >> 32, sec & 0xFFFFFFFF, nsec)
+        body += bytes(range(0x40, 0x40 + BODY_LENGTH[msg_type] - 10))
+    if length is None:
+        length = 34 + len(body)
+    flags = 0x0200 if two_step else 0x0000
+    header = struct.pack(">BBHBBHqIQHHBb", msg_type, version, length, domain,
+                         0, flags, correction, 0, 0x0011_22FF_FE33_4455,
+                         0x0001, seq_id, 0, 0)
+    return header + body
+
+
+def with_fcs(frame, bad=False):
+    crc = zlib.crc32(frame) & 0xFFFFFFFF
+    if bad:
+        crc ^= 0x0000_1000
+    return frame + struct.pack("<I", crc)
+
+
+def padded(frame, minimum=60):
+    return frame + bytes(max(0, minimum - len(frame)))
+
+
+def l2_frame(message, vlans=0):
+    layers = Ether(dst=PTP_MAC, src=HOST_MAC)
+    for tag in range(vlans):
+        layers = layers / Dot1Q(vlan=100 + tag)
+    frame = bytes(layers / Raw(message))
+    # set the EtherType of the innermost header to PTP
+    position = 12 + 4 * vlans
+    frame = frame[:position] + b"\x88\xf7" + frame[position + 2:]
+    return padded(frame)
+
+
+def udp4_frame(message,
+               port=EVENT_PORT,
+               options=b"",
+               checksum=None,
+               flags=0,
+               frag=0,
+               trailer=b""):
+    ip_options = [IPOption(options)] if options else []
+    packet = IP(src=HOST_IP4, dst=PTP_IP4, ttl=1, flags=flags, frag=frag, options=ip_options)
+    packet = packet / UDP(sport=EVENT_PORT, dport=port) / Raw(message + trailer)
+    frame = bytes(Ether(dst="01:00:5e:00:01:81", src=HOST_MAC) / packet)
+    if checksum is not None:
+        udp_start = 14 + 20 + len(options)
+        frame = frame[:udp_start + 6] + struct.pack(">H", checksum) + frame[udp_start + 8:]
+    return padded(frame)
+
+
+def ip_option_block(words):
+    """IPv4 options of exactly 4*words bytes: one NOP run closed by EOL."""
+    if words == 0:
+        return b""
+    return b"\x01" * (4 * words - 1) + b"\x00"
+
+
+# ----------------------------------------------------------------------------
+# Frame sets
+# ----------------------------------------------------------------------------
+def set_l2_events():
+    frames = []
+    for msg_type in EVENT_TYPES:
+        for two_step in (False, True):
+            for correction in (0, 0x0000_1234_5678_9ABC, -0x10_0000):
+                name = f"l2_{TYPE_NAMES[msg_type]}_{'2s' if two_step else '1s'}"
+                message = ptp_message(msg_type, seq_id=len(frames) + 1, two_step=two_step,
+                                      correction=correction)
+                frames.append((name, with_fcs(l2_frame(message))))
+    return frames
+
+
+def set_udp4_events():
+    frames = []
+    for msg_type in EVENT_TYPES:
+        for two_step in (False, True):
+            for correction in (0, 0x0000_0042_0000_8000, -0x7FFF_0000):
+                name = f"udp4_{TYPE_NAMES[msg_type]}_{'2s' if two_step else '1s'}"
+                message = ptp_message(msg_type, seq_id=0x100 + len(frames), two_step=two_step,
+                                      correction=correction)
+                frames.append((name, with_fcs(udp4_frame(message))))
+    return frames
+
+
+def set_udp4_origin():
+    """UDP/IPv4 Sync with a non-zero originTimestamp."""
+    frames = []
+    for origin in ((0, 1), (1, 0), (0x1234_5678_9ABC, 999_999_999)):
+        message = ptp_message(SYNC, seq_id=0x300 + len(frames), two_step=True, origin=origin)
+        frames.append(("udp4_sync_origin", with_fcs(udp4_frame(message))))
+    return frames
+
+
+def set_ipv4_options():
+    frames = []
+    for words in range(0, 11):
+        for msg_type in (SYNC, DELAY_REQ):
+            message = ptp_message(msg_type, seq_id=0x200 + len(frames), correction=words << 20)
+            frames.append((f"udp4_ihl{5 + words}_{TYPE_NAMES[msg_type]}",
+                           with_fcs(udp4_frame(message, options=ip_option_block(words)))))
+    return frames
+
+
+def set_udp_checksums():
+    frames = []
+    for checksum, label in ((0, "zero"), (None, "computed")):
+        for msg_type in EVENT_TYPES:
+            message = ptp_message(msg_type, seq_id=0x400 + len(frames), correction=0x77_0000)
+            frames.append((f"udp4_csum_{label}_{TYPE_NAMES[msg_type]}",
+                           with_fcs(udp4_frame(message, checksum=checksum))))
+    # padding after the PTP message: the testbench tunes its last word so that
+    # the updated checksum computes to zero
+    message = ptp_message(SYNC, seq_id=0x4FF)
+    frames.append(("udp4_csum_pad_sync", with_fcs(udp4_frame(message, trailer=b"\x00\x00"))))
+    return frames
+
+
+def set_non_ptp():
+    frames = []
+    frames.append(("arp", with_fcs(padded(bytes(
+        Ether(dst="ff:ff:ff:ff:ff:ff", src=HOST_MAC) / ARP(psrc=HOST_IP4, pdst="192.0.2.1"))))))
+    frames.append(("tcp4", with_fcs(padded(bytes(
+        Ether(dst=HOST_MAC, src=HOST_MAC) / IP(src=HOST_IP4, dst="192.0.2.1") /
+        TCP(sport=319, dport=319) / Raw(bytes(range(64))))))))
+    sync = ptp_message(SYNC, seq_id=0x500)
+    frames.append(("udp4_port320_sync", with_fcs(udp4_frame(sync, port=GENERAL_PORT))))
+    frames.append(("udp4_fragment_sync", with_fcs(udp4_frame(sync, flags="MF"))))
+    frames.append(("udp4_offset_sync", with_fcs(udp4_frame(sync, frag=8))))
+    frames.append(("l2_ptpv1_sync", with_fcs(l2_frame(ptp_message(SYNC, version=1)))))
+    frames.append(("udp6_sync", with_fcs(padded(bytes(
+        Ether(dst="33:33:00:00:01:81", src=HOST_MAC) / IPv6(src="2001:db8::17", dst="ff0e::181") /
+        UDP(sport=EVENT_PORT, dport=GENERAL_PORT) / Raw(sync))))))
+    frames.append(("long_payload", with_fcs(bytes(
+        Ether(dst=HOST_MAC, src=HOST_MAC, type=0x88B5) / Raw(bytes(i & 0xFF for i in range(1500)))))))
+    return frames
+
+
+def set_general():
+    frames = []
+    for msg_type in (FOLLOW_UP, DELAY_RESP, PDELAY_RESP_FOLLOW_UP, ANNOUNCE, SIGNALING, MANAGEMENT):
+        message = ptp_message(msg_type, seq_id=0x600 + len(frames), correction=0x1_0000)
+        frames.append((f"l2_{TYPE_NAMES[msg_type]}", with_fcs(l2_frame(message))))
+        frames.append((f"udp4_{TYPE_NAMES[msg_type]}", with_fcs(udp4_frame(message))))
+    return frames
+
+
+def set_runts():
+    """Event messages in frames shorter than 64 bytes, and malformed lengths."""
+    frames = []
+    for msg_type in (SYNC, DELAY_REQ):
+        message = ptp_message(msg_type, seq_id=0x700 + len(frames))
+        l2 = bytes(Ether(dst=PTP_MAC, src=HOST_MAC, type=0x88F7) / Raw(message))
+        frames.append((f"runt_l2_{TYPE_NAMES[msg_type]}", with_fcs(l2)))
+        frames.append((f"runt_l2_cut_{TYPE_NAMES[msg_type]}", with_fcs(l2[:50])))
+    short = ptp_message(SYNC, seq_id=0x7F0, length=40)
+    frames.append(("malformed_l2_length", with_fcs(l2_frame(short))))
+    udp = udp4_frame(ptp_message(SYNC, seq_id=0x7F1))
+    # UDP length shorter than 8 + messageLength
+    udp = udp[:38] + struct.pack(">H", 8 + 40) + udp[40:]
+    frames.append(("malformed_udp4_length", with_fcs(udp)))
+    return frames
+
+
+def set_line_rate():
+    """64-byte event frames."""
+    frames = []
+    for msg_type in (SYNC, DELAY_REQ):
+        for two_step in (False, True):
+            message = ptp_message(msg_type, seq_id=0x800 + len(frames), two_step=two_step,
+                                  correction=len(frames) << 16)
+            frame = with_fcs(l2_frame(message))
+            assert len(frame) == 64
+            frames.append((f"l2_64_{TYPE_NAMES[msg_type]}", frame))
+    return frames
+
+
+def set_bad_fcs():
+    frames = []
+    for msg_type in (SYNC, PDELAY_RESP):
+        message = ptp_message(msg_type, seq_id=0x900 + len(frames))
+        frames.append((f"l2_badfcs_{TYPE_NAMES[msg_type]}", with_fcs(l2_frame(message), bad=True)))
+        frames.append((f"udp4_badfcs_{TYPE_NAMES[msg_type]}",
+                       with_fcs(udp4_frame(message), bad=True)))
+    return frames
+
+
+SETS = {
+    "l2_events": set_l2_events,
+    "udp4_events": set_udp4_events,
+    "udp4_origin": set_udp4_origin,
+    "ipv4_options": set_ipv4_options,
+    "udp_checksums": set_udp_checksums,
+    "non_ptp": set_non_ptp,
+    "general": set_general,
+    "runts": set_runts,
+    "line_rate": set_line_rate,
+    "bad_fcs": set_bad_fcs,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="folder for the frame files")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name, build in SETS.items():
+        with open(os.path.join(args.out, name + ".txt"), "w", encoding="ascii") as handle:
+            for frame_name, frame in build():
+                handle.write(f"{frame_name} {frame.hex()}\n")
+
+
+if __name__ == "__main__":
+    main()

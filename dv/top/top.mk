@@ -1,0 +1,74 @@
+# ============================================================================
+# top.mk: top-level testbench build and tests
+# ============================================================================
+
+TOP_DIR      := dv/top
+TOP_BUILD    := $(BUILD)/harness
+TOP_CASES    := $(TOP_BUILD)/cases
+TOP_OUT      := $(TOP_BUILD)/out
+TOP_RTL_LIST ?= $(RTL_LIST)
+TOP_PYTHON   ?= /usr/bin/python3
+TOP_SEED     ?=
+
+TOP_TESTS := apb_basic egress_l2_add egress_l2_insert egress_udp4_add \
+             egress_udp4_insert egress_udp4_origin ipv4_options udp_checksums \
+             bad_fcs non_ptp general_messages runts control_chars start_lanes \
+             line_rate ingress_actions second_rollover phc_step reset_core \
+             reset_rx0 reset_rx1 reset_rx2 reset_rx3 random_1 random_2 random_3
+
+# ----------------------------------------------------------------------------
+# Sources
+# ----------------------------------------------------------------------------
+TOP_SOURCES := $(wildcard $(TOP_DIR)/*.cpp) \
+               $(filter-out %/test_model.cpp,$(wildcard $(TOP_DIR)/model/*.cpp))
+TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h $(TOP_DIR)/model/*.h)
+TOP_RTL     := $(filter %.sv,$(shell cat $(TOP_RTL_LIST) 2>/dev/null))
+TOP_CFLAGS  := -std=c++17 -O2 -I$(abspath $(TOP_DIR)) -I$(abspath $(TOP_DIR)/model)
+
+TOP_OPTIONS := --cc --exe --build -j $(or $(NPROC),2) --assert -Wno-fatal -O2 \
+               --top-module agr_top -f $(TOP_RTL_LIST) \
+               -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz -o Vagr_top \
+               $(abspath $(TOP_SOURCES))
+
+# ----------------------------------------------------------------------------
+# Frames
+# ----------------------------------------------------------------------------
+$(TOP_CASES)/.done: dv/tests/cases/ptp_frames.py
+	@mkdir -p $(TOP_CASES)
+	$(TOP_PYTHON) dv/tests/cases/ptp_frames.py --out $(TOP_CASES)
+	@touch $@
+
+# ----------------------------------------------------------------------------
+# Builds: the team simulator's verilate flow, and plain Verilator for coverage
+# ----------------------------------------------------------------------------
+$(TOP_BUILD)/sim/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+	@mkdir -p $(TOP_BUILD)/sim
+	$(VERILATE) $(TOP_OPTIONS) --Mdir $(TOP_BUILD)/sim > $(TOP_BUILD)/sim.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/sim.log; exit 1; }
+
+$(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+	@mkdir -p $(TOP_BUILD)/verilator
+	$(VERILATOR) $(TOP_OPTIONS) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator \
+	  > $(TOP_BUILD)/verilator.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/verilator.log; exit 1; }
+
+.PHONY: top-build top-build-verilator top-tests top-tests-verilator
+
+top-build: $(TOP_BUILD)/sim/Vagr_top $(TOP_CASES)/.done
+
+top-build-verilator: $(TOP_BUILD)/verilator/Vagr_top $(TOP_CASES)/.done
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+TOP_RUN = AGR_CASES=$(TOP_CASES) AGR_OUT=$(TOP_OUT)
+
+top-test-%: top-build
+	$(TOP_RUN) $(TOP_BUILD)/sim/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+top-verilator-%: top-build-verilator
+	$(TOP_RUN) $(TOP_BUILD)/verilator/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+top-tests: $(addprefix top-test-,$(TOP_TESTS))
+
+top-tests-verilator: $(addprefix top-verilator-,$(TOP_TESTS))
