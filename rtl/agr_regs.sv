@@ -87,8 +87,6 @@ module agr_regs
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
   localparam int STATUS_PORTS_W = 8;
-  localparam int GAIN_SHIFT_W = 5;
-  localparam int EVENT_CTRL_W = 4;
 
   // interrupt causes
   localparam int IRQ_COMMIT_DROP = 0;
@@ -131,8 +129,6 @@ module agr_regs
   logic sel_set_commit;
   logic sel_shadow;
   logic sel_phc;
-  logic sel_tf_gain;
-  logic sel_event_ctrl;
   logic sel_tsq_tag;
 
   assign sel_irq_status = (addr == ADDR_IRQ_STATUS);
@@ -146,8 +142,6 @@ module agr_regs
   assign sel_set_rx_actions = (addr == ADDR_SET_RX_ACTIONS);
   assign sel_set_commit = (addr == ADDR_SET_COMMIT);
   assign sel_phc = (addr >= ADDR_PHC_FIRST) && (addr <= ADDR_PHC_LAST);
-  assign sel_tf_gain = (addr == ADDR_TF_GAIN);
-  assign sel_event_ctrl = (addr == ADDR_EVENT_CTRL);
   assign sel_tsq_tag = (addr == ADDR_TSQ_TAG);
 
   assign sel_shadow = sel_set_port | sel_set_tx_latency | sel_set_rx_latency |
@@ -180,52 +174,47 @@ module agr_regs
   } commit_state_e;
 
   // settings shadow
-  logic           [      PORT_W-1:0]                    set_port_r;
-  latency_t                                             set_tx_latency_r;
-  latency_t                                             set_rx_latency_r;
-  asym_t                                                set_asym_r;
-  action_t        [ EVENT_TYPES-1:0]                    set_tx_actions_r;
-  action_t        [ EVENT_TYPES-1:0]                    set_rx_actions_r;
+  logic           [     PORT_W-1:0]                    set_port_r;
+  latency_t                                            set_tx_latency_r;
+  latency_t                                            set_rx_latency_r;
+  asym_t                                               set_asym_r;
+  action_t        [EVENT_TYPES-1:0]                    set_tx_actions_r;
+  action_t        [EVENT_TYPES-1:0]                    set_rx_actions_r;
 
   // commit
-  commit_state_e                                        commit_state_r;
-  commit_state_e                                        commit_state_nxt;
-  logic           [     TIMER_W-1:0]                    timer_r;
-  logic           [     TIMER_W-1:0]                    timer_nxt;
-  logic                                                 ack_low_seen_r;
-  logic                                                 ack_low_seen_nxt;
-  logic           [   NUM_PORTS-1:0]                    req_r;
-  logic           [   NUM_PORTS-1:0]                    req_nxt;
-  logic           [   NUM_PORTS-1:0]                    invalid_r;
-  logic           [   NUM_PORTS-1:0]                    invalid_nxt;
-  logic           [   NUM_PORTS-1:0]                    rx_valid_r;
-  logic           [   NUM_PORTS-1:0]                    rx_valid_nxt;
-  path_settings_t [   NUM_PORTS-1:0]                    tx_settings_r;
+  commit_state_e                                       commit_state_r;
+  commit_state_e                                       commit_state_nxt;
+  logic           [    TIMER_W-1:0]                    timer_r;
+  logic           [    TIMER_W-1:0]                    timer_nxt;
+  logic                                                ack_low_seen_r;
+  logic                                                ack_low_seen_nxt;
+  logic           [  NUM_PORTS-1:0]                    req_r;
+  logic           [  NUM_PORTS-1:0]                    req_nxt;
+  logic           [  NUM_PORTS-1:0]                    invalid_r;
+  logic           [  NUM_PORTS-1:0]                    invalid_nxt;
+  logic           [  NUM_PORTS-1:0]                    rx_valid_r;
+  logic           [  NUM_PORTS-1:0]                    rx_valid_nxt;
+  path_settings_t [  NUM_PORTS-1:0]                    tx_settings_r;
 
   // status and interrupts
-  logic           [   NUM_PORTS-1:0]                    dropped_r;
-  logic           [   NUM_PORTS-1:0]                    dropped_nxt;
-  logic           [       IRQ_W-1:0]                    irq_status_r;
-  logic           [       IRQ_W-1:0]                    irq_status_nxt;
-  logic           [       IRQ_W-1:0]                    irq_enable_r;
+  logic           [  NUM_PORTS-1:0]                    dropped_r;
+  logic           [  NUM_PORTS-1:0]                    dropped_nxt;
+  logic           [      IRQ_W-1:0]                    irq_status_r;
+  logic           [      IRQ_W-1:0]                    irq_status_nxt;
+  logic           [      IRQ_W-1:0]                    irq_enable_r;
 
   // crossings
-  logic           [   NUM_PORTS-1:0]                    ack_sync;
-  logic           [   NUM_PORTS-1:0]                    ready_sync;
-  logic           [   NUM_PORTS-1:0]                    ready_prev_r;
-  logic           [   NUM_PORTS-1:0][              2:0] toggle_sync;
-  logic           [   NUM_PORTS-1:0][              2:0] toggle_prev_r;
-  logic           [    SETTLE_W-1:0]                    settle_r;
+  logic           [  NUM_PORTS-1:0]                    ack_sync;
+  logic           [  NUM_PORTS-1:0]                    ready_sync;
+  logic           [  NUM_PORTS-1:0]                    ready_prev_r;
+  logic           [  NUM_PORTS-1:0][              2:0] toggle_sync;
+  logic           [  NUM_PORTS-1:0][              2:0] toggle_prev_r;
+  logic           [   SETTLE_W-1:0]                    settle_r;
 
   // counters
-  counter_t       [   NUM_PORTS-1:0][COUNTER_KINDS-1:0] count_r;
+  counter_t       [  NUM_PORTS-1:0][COUNTER_KINDS-1:0] count_r;
 
-  // configuration of units without their own block yet
-  logic           [GAIN_SHIFT_W-1:0]                    tf_kp_shift_r;
-  logic           [GAIN_SHIFT_W-1:0]                    tf_ki_shift_r;
-  logic           [EVENT_CTRL_W-1:0]                    event_ctrl_r;
-
-  logic                                                 busy;
+  logic                                                busy;
   assign busy = (commit_state_r != COMMIT_IDLE);
 
   // ==========================================================================
@@ -279,15 +268,11 @@ module agr_regs
       ADDR_SET_TX_ACTIONS: read_data[ACTIONS_W-1:0] = set_tx_actions_r;
       ADDR_SET_RX_ACTIONS: read_data[ACTIONS_W-1:0] = set_rx_actions_r;
       ADDR_SET_COMMIT: read_data[0] = busy;
-      ADDR_TF_GAIN: begin
-        read_data[GAIN_SHIFT_W-1:0] = tf_kp_shift_r;
-        read_data[8+:GAIN_SHIFT_W]  = tf_ki_shift_r;
-      end
-      ADDR_EVENT_CTRL: read_data[EVENT_CTRL_W-1:0] = event_ctrl_r;
-      // unbuilt units read as after reset
-      ADDR_TF_LOCK_BOUND, ADDR_TF_LOCK_COUNT, ADDR_TSQ_STATUS, ADDR_TSQ_TAG,
-      ADDR_TSQ_TIME, ADDR_TSQ_DROPS, ADDR_PPS_WIDTH, ADDR_STROBE_SEC,
-      ADDR_STROBE_NSEC, ADDR_STROBE_PERIOD, ADDR_STROBE_CTRL:
+      // unbuilt units read as after reset and ignore writes
+      ADDR_TF_GAIN, ADDR_TF_LOCK_BOUND, ADDR_TF_LOCK_COUNT, ADDR_TSQ_STATUS,
+      ADDR_TSQ_TAG, ADDR_TSQ_TIME, ADDR_TSQ_DROPS, ADDR_PPS_WIDTH,
+      ADDR_STROBE_SEC, ADDR_STROBE_NSEC, ADDR_STROBE_PERIOD, ADDR_STROBE_CTRL,
+      ADDR_EVENT_CTRL:
       read_data = '0;
       default: begin
         if (sel_phc) begin
@@ -326,9 +311,6 @@ module agr_regs
       set_tx_actions_r <= '0;
       set_rx_actions_r <= '0;
       irq_enable_r     <= '0;
-      tf_kp_shift_r    <= '0;
-      tf_ki_shift_r    <= '0;
-      event_ctrl_r     <= '0;
     end else if (write_en) begin
       if (sel_set_port) begin
         set_port_r <= i_pwdata[PORT_W-1:0];
@@ -350,13 +332,6 @@ module agr_regs
       end
       if (sel_irq_enable) begin
         irq_enable_r <= i_pwdata[IRQ_W-1:0];
-      end
-      if (sel_tf_gain) begin
-        tf_kp_shift_r <= i_pwdata[GAIN_SHIFT_W-1:0];
-        tf_ki_shift_r <= i_pwdata[8+:GAIN_SHIFT_W];
-      end
-      if (sel_event_ctrl) begin
-        event_ctrl_r <= i_pwdata[EVENT_CTRL_W-1:0];
       end
     end
   end
@@ -508,8 +483,11 @@ module agr_regs
       .o_q    (ready_sync)
   );
 
-  // One stage longer than the ready level, so the jump of a receive reset
-  // always arrives while the ready level is already low.
+  // One stage longer than the ready level, so the first events after a
+  // receive reset are not taken into the baseline. The receive side holds
+  // its ready level for two cycles into the reset and clears the toggles
+  // with its fall, so the last events before the reset still count and the
+  // jump of the clearing arrives while the ready level is seen low.
   agr_sync #(
       .WIDTH (NUM_PORTS * 3),
       .STAGES(TOGGLE_STAGES)

@@ -62,6 +62,25 @@ module agr_rxcfg
   );
 
   // ==========================================================================
+  // Late copy of the receive reset
+  // ==========================================================================
+  // The ready level falls and the toggles clear two cycles into a receive
+  // reset, so a toggle change made just before the reset reaches the core
+  // while ready is still seen high, and the clearing arrives after ready is
+  // seen low. A receive reset must therefore last at least five cycles.
+  localparam int RESET_DELAY = 2;
+
+  logic [RESET_DELAY-1:0] rst_delay_r;
+  logic                   hold_rst_n;
+
+  // plain delay line of the reset itself, so it has no reset of its own
+  always_ff @(posedge i_clk) begin
+    rst_delay_r <= {rst_delay_r[RESET_DELAY-2:0], i_rst_n};
+  end
+
+  assign hold_rst_n = i_rst_n | rst_delay_r[RESET_DELAY-1];
+
+  // ==========================================================================
   // Handshake and settings copy
   // ==========================================================================
   logic           settings_rst_n;
@@ -77,10 +96,16 @@ module agr_rxcfg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ack_r   <= 1'b0;
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= req_sync;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold_rst_n) begin
       ready_r <= 1'b0;
     end else begin
-      ack_r   <= req_sync;
       ready_r <= 1'b1;
     end
   end
@@ -114,12 +139,16 @@ module agr_rxcfg
   // Event toggles
   // ==========================================================================
   logic [2:0] toggle_r;
+  logic [2:0] toggle_events;
+
+  // events are taken only outside reset, also while the clearing waits
+  assign toggle_events = i_events & {3{i_rst_n}};
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!hold_rst_n) begin
       toggle_r <= '0;
     end else begin
-      toggle_r <= toggle_r ^ i_events;
+      toggle_r <= toggle_r ^ toggle_events;
     end
   end
 
@@ -140,6 +169,15 @@ module agr_rxcfg
 
   a_valid_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
+
+  a_reset_length :
+  assert property (@(posedge i_clk) $fell(i_rst_n) |=> !i_rst_n [* 4]);
+
+  a_toggles_held_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && hold_rst_n |=> $stable(toggle_r));
+
+  a_cleared_late :
+  assert property (@(posedge i_clk) !hold_rst_n |=> !ready_r && toggle_r == '0);
 `endif
 
 endmodule

@@ -308,6 +308,7 @@ def main():
     if errors:
         return 1
     print(f"check_header: {len(registers)} registers and {len(doc_fields)} fields agree")
+    print("TEST PASSED check_header")
     return 0
 
 

@@ -9,8 +9,10 @@ module tb_agr_regs;
   localparam int TSQ_DEPTH = 32;
 
   localparam int CORE_HALF = 1280;
-  localparam int RX_HALF = 1535;
+  localparam int RX_HALF_SLOW = 1535;
   localparam int COMMIT_LIMIT = 256;
+  localparam int RX_RESET_MIN = 5;
+  localparam int EVENT_GAP = 8;
 
   // ==========================================================================
   // Register map as the testbench knows it
@@ -56,6 +58,7 @@ module tb_agr_regs;
   } reg_entry_t;
 
   reg_entry_t                           reg_table         [$];
+  int                                   seed;
 
   // ==========================================================================
   // Clocks, resets and the design
@@ -95,15 +98,30 @@ module tb_agr_regs;
   logic                                 irq;
   path_settings_t [ NUM_PORTS-1:0]      rx_settings;
   logic           [ NUM_PORTS-1:0]      rx_settings_valid;
+  logic           [ NUM_PORTS-1:0]      rx_ready_late;
+  logic           [ NUM_PORTS-1:0][2:0] rx_toggles_late;
 
   initial begin
     clk = 1'b0;
     forever #(CORE_HALF) clk = ~clk;
   end
 
+  // Odd seeds run the receive clocks 20 % slower than the core. Even seeds
+  // run them within 0.1 % of the core, where the crossings have the least
+  // margin, with a start phase that depends on the seed.
+  int rx_half;
+
   initial begin
+    int clock_seed;
+    if (!$value$plusargs("seed=%d", clock_seed)) clock_seed = 1;
     rx_clk_base = 1'b0;
-    forever #(RX_HALF) rx_clk_base = ~rx_clk_base;
+    if (clock_seed % 2 == 1) begin
+      rx_half = RX_HALF_SLOW;
+    end else begin
+      rx_half = CORE_HALF - 1 + clock_seed % 3;
+      #((clock_seed * 397) % (2 * CORE_HALF));
+    end
+    forever #(rx_half) rx_clk_base = ~rx_clk_base;
   end
 
   // enables change only while the base clock is low, so no clock glitches
@@ -134,9 +152,9 @@ module tb_agr_regs;
       .o_rx_cfg_invalid  (cfg_invalid),
       .o_rx_cfg_data     (cfg_data),
       .i_rx_cfg_ack      (cfg_ack),
-      .i_rx_ready        (rx_ready),
+      .i_rx_ready        (rx_ready_late),
       .i_tx_events       (tx_events),
-      .i_rx_event_toggles(rx_toggles),
+      .i_rx_event_toggles(rx_toggles_late),
       .i_origin_nonzero  (origin_nonzero),
       .i_step_pulse      (step_pulse),
       .o_irq             (irq)
@@ -237,6 +255,27 @@ module tb_agr_regs;
   function automatic int unsigned random_below(int unsigned limit);
     return random32() % limit;
   endfunction
+
+  // ==========================================================================
+  // Crossing uncertainty
+  // ==========================================================================
+  // Every bit of the ready level and the toggles reaches the core after its
+  // own random delay below one core cycle, so its first synchronizer stage
+  // can take it one edge later than a bit that changed with it. The limit
+  // stays below the shortest receive period to keep the changes in order.
+  localparam int CROSS_DELAY_MAX = 2 * CORE_HALF - 8;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cross
+    always @(rx_ready[p]) begin
+      rx_ready_late[p] <= #(random_below(CROSS_DELAY_MAX)) rx_ready[p];
+    end
+
+    for (genvar b = 0; b < 3; b++) begin : g_bit
+      always @(rx_toggles[p][b]) begin
+        rx_toggles_late[p][b] <= #(random_below(CROSS_DELAY_MAX)) rx_toggles[p][b];
+      end
+    end
+  end
 
   // ==========================================================================
   // Bus functional tasks
@@ -450,7 +489,9 @@ module tb_agr_regs;
   logic                        tx_traffic;
   logic        [NUM_PORTS-1:0] rx_traffic;
   logic        [NUM_PORTS-1:0] rx_counted;
-  int unsigned                 expected_count[NUM_PORTS][3];
+  logic        [NUM_PORTS-1:0] rx_forced;
+  logic        [NUM_PORTS-1:0] rx_forced_done;
+  int unsigned                 expected_count [NUM_PORTS][3];
 
   // register order: edited, skipped, errored
   function automatic logic [2:0] event_bits(input path_events_t value);
@@ -477,9 +518,23 @@ module tb_agr_regs;
     end
   end
 
+  // An ingress path gives at most one event per frame, so events of one port
+  // are kept at least a minimum frame apart. A forced event comes at the
+  // first cycle that spacing allows.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_traffic
+    int gap;
+
     always @(negedge rx_clk_base) begin
-      rx_events[p] <= rx_traffic[p] ? path_events_t'(3'(random32() & random32())) : '0;
+      if (gap > 0) begin
+        gap <= gap - 1;
+        rx_events[p] <= '0;
+      end else if (rx_forced[p] || (rx_traffic[p] && random_below(3) == 0)) begin
+        gap <= EVENT_GAP;
+        rx_events[p] <= path_events_t'(3'b001 << random_below(3));
+        rx_forced_done[p] <= rx_forced[p];
+      end else begin
+        rx_events[p] <= '0;
+      end
     end
 
     always @(posedge rx_clk[p]) begin
@@ -542,22 +597,20 @@ module tb_agr_regs;
     add_reg(12'h120, '0, KIND_RO, '0);
     add_reg(12'h124, '0, KIND_RW, 32'hFFFF_FFFF);
     add_reg(12'h128, '0, KIND_RW, 32'h7FFF_FFFF);
-    // followers: gains are held, the rest reads as after reset
-    add_reg(12'h140, '0, KIND_RW, 32'h0000_1F1F);
+    // units not built yet read as after reset and ignore writes
+    add_reg(12'h140, '0, KIND_STUB, '0);
     add_reg(12'h144, '0, KIND_STUB, '0);
     add_reg(12'h148, '0, KIND_STUB, '0);
-    // queue is empty until it is built
-    add_reg(12'h180, '0, KIND_RO, '0);
+    add_reg(12'h180, '0, KIND_STUB, '0);
     add_reg(TSQ_TAG, '0, KIND_POP, '0);
-    add_reg(12'h188, '0, KIND_RO, '0);
-    add_reg(12'h18C, '0, KIND_RO, '0);
-    // events: input control is held, the rest reads as after reset
+    add_reg(12'h188, '0, KIND_STUB, '0);
+    add_reg(12'h18C, '0, KIND_STUB, '0);
     add_reg(12'h1C0, '0, KIND_STUB, '0);
     add_reg(12'h1C4, '0, KIND_STUB, '0);
     add_reg(12'h1C8, '0, KIND_STUB, '0);
     add_reg(12'h1CC, '0, KIND_STUB, '0);
     add_reg(12'h1D0, '0, KIND_STUB, '0);
-    add_reg(12'h1D4, '0, KIND_RW, 32'h0000_000F);
+    add_reg(12'h1D4, '0, KIND_STUB, '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int k = 0; k < 3; k++) add_reg(CNT_BASE + 12'(16 * p + 4 * k), '0, KIND_RO, '0);
     end
@@ -591,10 +644,16 @@ module tb_agr_regs;
           write_ok(reg_table[i].addr, value ^ 32'h0800_0000);
           read_check(reg_table[i].addr, {{4{~value[27]}}, value[27:0] ^ 28'h800_0000});
         end
-        KIND_RO, KIND_STUB: begin
+        KIND_RO: begin
           read(reg_table[i].addr, old_value);
           write_ok(reg_table[i].addr, value);
           read_check(reg_table[i].addr, old_value);
+        end
+        KIND_STUB: begin
+          write_ok(reg_table[i].addr, value);
+          read_check(reg_table[i].addr, reg_table[i].reset);
+          write_ok(reg_table[i].addr, ~value);
+          read_check(reg_table[i].addr, reg_table[i].reset);
         end
         KIND_WO: begin
           write_ok(reg_table[i].addr, 32'h0);
@@ -905,12 +964,17 @@ module tb_agr_regs;
     tx_traffic = 1'b1;
     rx_counted = '1;
     rx_traffic = '1;
-    rx_cycles(200);
-    rx_traffic[0] = 1'b0;
-    rx_cycles(4);
+    rx_cycles(200 + seed % 17);
+
+    // An event in the last cycle before a reset of the shortest length
+    // allowed. Events during the reset are not counted.
+    rx_forced[0] = 1'b1;
+    wait (rx_forced_done[0] === 1'b1);
     @(negedge rx_clk_base);
-    rx_rst_n[0] = 1'b0;
-    rx_cycles(5);
+    rx_forced[0]      = 1'b0;
+    rx_forced_done[0] = 1'b0;
+    rx_rst_n[0]       = 1'b0;
+    rx_cycles(RX_RESET_MIN);
     @(negedge rx_clk_base);
     rx_rst_n[0]   = 1'b1;
     rx_traffic[0] = 1'b1;
@@ -987,7 +1051,6 @@ module tb_agr_regs;
   // Main sequence
   // ==========================================================================
   initial begin
-    int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rand_state = 32'h9E37_79B9 ^ seed;
     if (rand_state == 0) rand_state = 1;
@@ -1006,6 +1069,8 @@ module tb_agr_regs;
     tx_traffic     = 1'b0;
     rx_traffic     = '0;
     rx_counted     = '0;
+    rx_forced      = '0;
+    rx_forced_done = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       expected_tx[p]  = SETTINGS_RESET;
       confirmed_rx[p] = SETTINGS_RESET;
