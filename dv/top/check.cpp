@@ -223,6 +223,17 @@ void Bench::check_path(PathState& state) {
                         sent.inject_offset);
           text += buffer;
         }
+
+        // action of the frame at its sample point, for triage
+        const Parsed parsed = parse_frame(sent.frame.bytes);
+        const agr_model::Sample point = sample(state, segment, start.index);
+        if (parsed.msg_type >= 0 && parsed.msg_type < 4) {
+          const agr_model::Action& action = point.settings.actions[parsed.msg_type];
+          std::snprintf(buffer, sizeof(buffer), ", type %d action queue %d op %d asym %d%s", parsed.msg_type,
+                        action.enqueue ? 1 : 0, action.op, action.asym ? 1 : 0,
+                        point.settings_valid ? "" : " (settings invalid)");
+          text += buffer;
+        }
       }
       return text;
     };
@@ -376,7 +387,9 @@ void Bench::check_path(PathState& state) {
                            : ": unexpected error character"));
         }
       }
-      if (!state.ingress && error_last) {
+      // an error character that entered in the last FCS byte is the test's own and passes through
+      const bool error_entered = !in.control.empty() && in.control.back() && in.bytes.back() == 0xFE;
+      if (!state.ingress && error_last && !error_entered) {
         fail(state.name + ": egress frame '" + name + "' left with an error character");
       }
       if (parsed.cls == 2 && clean && get16(in.bytes, parsed.csum_off) == 0 &&
@@ -403,6 +416,8 @@ void Bench::check_path(PathState& state) {
       int allow = 0;
       if (error_last) allow |= 1;
       if (!state.ingress && parsed.cls == 2 && parsed.origin_nonzero && op == 3) allow |= 2;
+      // a cut originTimestamp cancels the insert after the checksum has taken it in
+      if (!state.ingress && parsed.cls == 2 && op == 3 && (injected || in_control)) allow |= 2;
       pcap_in.push_back(in);
       pcap_out.push_back(out);
       allowed.push_back(allow);

@@ -42,6 +42,7 @@ constexpr uint8_t TWO_STEP_MASK = 0x02;
 
 constexpr long MIN_EDIT_FRAME = 64;
 constexpr long FCS_BYTES = 4;
+constexpr long FIELD_GUARD_BYTES = 4;
 constexpr long LOFF_MAX = 2047;
 constexpr long EDIT_LEAD_WORDS = 5;
 constexpr long DESC_HOLD_WORDS = 5;
@@ -430,14 +431,15 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
     trailer_new = static_cast<uint16_t>(~ones_sum(terms));
   }
 
-  // Fields in wire order; a cut or control character stops this field and every later one. The IPv4
-  // checksum also reads the old flagField and correctionField, whether the action writes them or not.
+  // Fields in wire order. A control character in a field or in the four bytes after it, or a frame end
+  // before those four bytes, stops this field and every later one. A non-zero IPv4 checksum also reads
+  // the old flagField and correctionField, whether the action writes them or not.
   bool cancelled = false;
   bool written = false;
   bool corr_written = false;
   auto blocked = [&](long first, long last) {
-    if (n < last + 1 + FCS_BYTES) return true;
-    for (long b = first; b <= last; ++b)
+    if (n < last + 1 + FIELD_GUARD_BYTES) return true;
+    for (long b = first; b <= last + FIELD_GUARD_BYTES; ++b)
       if (frame.control(b)) return true;
     return false;
   };

@@ -118,11 +118,11 @@ struct Phc::State {
     const Tod before = tod;
     const u128 res_before = res;
 
-    // Slew amount of this edge
+    // Slew amount of this edge; a load edge takes it from the remainder without adding it
     i128 amount = 0;
     const bool load_now = pending == PENDING_LOAD && effect_edge == number;
     const bool step_now = pending == PENDING_STEP && effect_edge == number;
-    if (!load_now && slew_remaining != 0) {
+    if (slew_remaining != 0) {
       const i128 magnitude = slew_remaining < 0 ? -slew_remaining : slew_remaining;
       const i128 size = std::min<i128>(magnitude, slew_rate);
       amount = slew_remaining < 0 ? -size : size;

@@ -672,38 +672,99 @@ static void test_runt() {
   check(seen.data == f && count_of(d) == 3 && !d.frames[0].error_char, "ingress insert runt errored");
 }
 
+static PathDetail run_marked(bool ingress, const Bytes& f, bool lane4, const std::vector<size_t>& marks,
+                             const Sample& s, Seen* seen);
+static bool passes(const Bytes& f, const Seen& seen, const std::vector<size_t>& marks);
+
 static void test_control_in_field() {
   Ptp m;
-  m.corr = 0x0000FE0000000000ull;
+  m.corr = 0x0000FE000000FE00ull;
   const Bytes f = l2_frame(m, {}, 70);
-  Placed p;
-  idles(p, LEAD);
-  place(p, f, false);
-  idles(p, 12);
-  // byte 24 (correctionField byte 2) becomes an error character
-  p.words[LEAD + 1 + 24 / 8].ctrl |= 1u << (24 % 8);
   Sample s = egress_sample();
   s.corr = 0x77;
   s.tod = {3, 4, 0};
   s.settings.actions[0] = Action{false, 3, true};
   s.settings.asym = 1;
-  PathDetail d = agr_model::run_path_detail(false, p.words, [&](size_t) { return s; });
-  Seen seen = extract(d.result.out, LEAD, false, f.size());
+  Seen seen;
+
+  // byte 28 (correctionField byte 6) is past the four bytes after flagField
+  PathDetail d = run_marked(false, f, false, {28}, s, &seen);
   check_eq(seen.data[20], uint8_t{0x00}, "flags before the cut field written");
   check_eq(get_n(seen.data, 22, 8), m.corr, "correction with control character unchanged");
   check_eq(get_n(seen.data, 48, 10), 0ull, "origin after the cut field unchanged");
-  check(seen.control[24], "control character kept");
+  check(seen.control[28], "control character kept");
   check(fcs_good(seen.data), "control character frame fcs");
   check_eq(d.result.events.errored, uint64_t{1}, "control character errored");
 
+  // byte 24 is one of the four bytes after flagField, so nothing is written
+  d = run_marked(false, f, false, {24}, s, &seen);
+  check(passes(f, seen, {24}) && count_of(d) == 3, "control after flagField cancels every edit");
+
   // Ingress subtract: error character at the last FCS byte
   s.settings.actions[0] = Action{false, 1, false};
-  d = agr_model::run_path_detail(true, p.words, [&](size_t) { return s; });
-  seen = extract(d.result.out, LEAD, false, f.size());
+  d = run_marked(true, f, false, {24}, s, &seen);
   check_eq(get_n(seen.data, 22, 8), m.corr, "ingress cut correction unchanged");
   check(seen.control[f.size() - 1] && seen.data[f.size() - 1] == 0xFE, "ingress cut error character");
   for (size_t b = 0; b + 1 < f.size(); ++b) check_eq(seen.data[b], f[b], "ingress cut body");
   check_eq(d.result.events.errored, uint64_t{1}, "ingress cut errored");
+}
+
+// The four bytes after a written field must have entered as data
+static void test_field_guard() {
+  Ptp m;
+  m.origin_sec = 0x0A0B0C0D0E0Full;
+  m.origin_nsec = 0x01020304;
+  const Bytes f = l2_frame(m);
+  Sample s = egress_sample();
+  s.corr = 0x55;
+  s.tod = {0x21, 0x3344, 0};
+  Seen seen;
+
+  // correctionField 22..29 under add: bytes 30 to 33 cancel, byte 34 does not
+  s.settings.actions[0] = Action{false, 2, false};
+  for (size_t byte : {size_t{30}, size_t{33}}) {
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      PathDetail d = run_marked(false, f, lane4, {byte}, s, &seen);
+      check(passes(f, seen, {byte}) && count_of(d) == 3,
+            "control at byte " + std::to_string(byte) + " after correctionField cancels add");
+    }
+  }
+  PathDetail d = run_marked(false, f, true, {34}, s, &seen);
+  check_eq(get_n(seen.data, 22, 8), 0x10055ull, "control at byte 34 corrected");
+  check(seen.control[34] && fcs_good(seen.data) && count_of(d) == 1, "control at byte 34 edited");
+
+  // originTimestamp 48..57 under insert: an FCS byte 60 or 61 cancels it, 62 does not
+  s.settings.actions[0] = Action{false, 3, false};
+  for (size_t byte : {size_t{58}, size_t{60}, size_t{61}}) {
+    d = run_marked(false, f, false, {byte}, s, &seen);
+    const std::string tag = "control at byte " + std::to_string(byte) + " after originTimestamp";
+    check_eq(seen.data[20], uint8_t{0x00}, tag + " flags written");
+    check_eq(get_n(seen.data, 48, 6), 0x0A0B0C0D0E0Full, tag + " origin seconds kept");
+    check_eq(get_n(seen.data, 54, 4), 0x01020304ull, tag + " origin nanoseconds kept");
+    check(seen.control[byte] && count_of(d) == 3, tag + " errored");
+  }
+  d = run_marked(false, f, false, {62}, s, &seen);
+  check_eq(get_n(seen.data, 48, 6), 0x21ull, "control at byte 62 origin seconds");
+  check_eq(get_n(seen.data, 54, 4), 0x3344ull, "control at byte 62 origin nanoseconds");
+  check(seen.control[62] && count_of(d) == 1, "control at byte 62 edited");
+
+  // UDP/IPv6 trailer right before the FCS: an error character in the last FCS byte cancels the trailer
+  Ptp q;
+  Bytes g = ipv6_frame(ptp_message(q), false, false, 2);
+  append_fcs(g);
+  check_eq(g.size(), size_t{112}, "ipv6 guard frame size");
+  s.settings.actions[0] = Action{false, 2, false};
+  d = run_marked(false, g, false, {111}, s, &seen);
+  check_eq(get_n(seen.data, 70, 8), 0x10055ull, "ipv6 trailer guard correction written");
+  check_eq(get_n(seen.data, 106, 2), 0ull, "ipv6 trailer guard trailer kept");
+  check(seen.control[111] && count_of(d) == 3, "ipv6 trailer guard errored");
+  for (size_t b = 0; b < 108; ++b) {
+    if (b < 70 || b >= 78) check_eq(seen.data[b], g[b], "ipv6 trailer guard body");
+  }
+  d = run_one(false, g, false, s, &seen);
+  check_eq(get_n(seen.data, 106, 2), 0xFFFFull - 0x55, "ipv6 trailer without control");
+  check_eq(udp6_status(seen.data, 14, 54, 54), 0xFFFFu, "ipv6 trailer without control checksum");
+  check(fcs_good(seen.data) && count_of(d) == 1, "ipv6 trailer without control edited");
 }
 
 // One-step frame: flagField is still a written field of insert
@@ -963,6 +1024,31 @@ static void test_ipv4_reads() {
   check_eq(get_n(seen.data, p + 8, 8), 0xFE0000ull + 0x1234, "zero checksum flag control corrected");
   check(fcs_good(seen.data) && count_of(d) == 1, "zero checksum flag control edited");
 
+  // Non-zero checksum: the four bytes after correctionField count even when only insert writes
+  s.settings.actions[0] = Action{false, 3, false};
+  for (size_t byte : {p + 16, p + 19}) {
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      d = run_marked(false, f, lane4, {byte}, s, &seen);
+      check(passes(f, seen, {byte}) && count_of(d) == 3,
+            "ipv4 control at H+" + std::to_string(byte - p) + " cancels insert");
+    }
+  }
+  d = run_marked(false, f, false, {p + 20}, s, &seen);
+  check_eq(get_n(seen.data, p + 34, 6), 6ull, "ipv4 control at H+20 origin");
+  check(seen.data[p + 6] == 0x00 && count_of(d) == 1, "ipv4 control at H+20 edited");
+  check_eq(udp4_status(seen.data, 14, 34, 52), 0xFFFFu, "ipv4 control at H+20 checksum");
+
+  // Zero checksum: insert does not write correctionField, so nothing there cancels it
+  for (size_t byte : {p + 13, p + 17}) {
+    d = run_marked(false, z, false, {byte}, s, &seen);
+    const std::string tag = "zero checksum insert with control at H+" + std::to_string(byte - p);
+    check_eq(get_n(seen.data, 40, 2), 0ull, tag + " checksum stays zero");
+    check_eq(seen.data[p + 6], uint8_t{0x00}, tag + " flags");
+    check_eq(get_n(seen.data, p + 34, 6), 6ull, tag + " origin seconds");
+    check_eq(get_n(seen.data, p + 40, 4), 7ull, tag + " origin nanoseconds");
+    check(seen.control[byte] && count_of(d) == 1, tag + " edited");
+  }
+
   // End before correctionField plus four bytes: IHL 15 puts H at 82, so 101 bytes is cut and 102 is not
   Ptp q;
   q.corr = 0x500;
@@ -977,6 +1063,20 @@ static void test_ipv4_reads() {
   d = run_one(false, cut, false, s, &seen);
   check(seen.data == cut && count_of(d) == 3, "ipv4 cut correctionField cancels every edit");
 
+  s.settings.actions[0] = Action{false, 3, false};
+  d = run_one(false, cut, false, s, &seen);
+  check(seen.data == cut && count_of(d) == 3, "ipv4 cut correctionField cancels insert alone");
+
+  // Same cut with a zero checksum: flagField is written, originTimestamp is cut
+  const Bytes zero_full = ipv4_frame(ptp_message(q), 15, true);
+  const Bytes zero_cut = truncated(zero_full, h + 15);
+  d = run_one(false, zero_cut, false, s, &seen);
+  Bytes zero_flags(zero_cut.begin(), zero_cut.end() - 4);
+  zero_flags[h + 6] = 0x00;
+  append_fcs(zero_flags);
+  check(seen.data == zero_flags && count_of(d) == 3, "zero checksum cut writes flags only");
+
+  s.settings.actions[0] = Action{false, 3, true};
   const Bytes kept = truncated(full, h + 16);
   d = run_one(false, kept, false, s, &seen);
   const uint32_t csum = ipv4_expected_checksum(full, udp, h, 52, 0x00, 0x500 - 0x300, true, 0x0102030405ull,
@@ -991,18 +1091,25 @@ static void test_ipv4_reads() {
 // A control character in a field that the action does not write cancels nothing
 static void test_unwritten_field() {
   Ptp m;
-  m.corr = 0x0000FE0000000000ull;
+  m.corr = 0x0000FE00FE00FE00ull;
   const Bytes f = l2_frame(m);
   Sample s = egress_sample();
   s.tod = {0x10, 20, 0};
   s.settings.actions[0] = Action{false, 3, false};
   Seen seen;
+  for (size_t byte : {size_t{26}, size_t{28}}) {
+    const std::string tag = "unwritten control at byte " + std::to_string(byte);
+    PathDetail d = run_marked(false, f, true, {byte}, s, &seen);
+    check_eq(seen.data[20], uint8_t{0x00}, tag + " flags");
+    check_eq(get_n(seen.data, 22, 8), m.corr, tag + " correction kept");
+    check_eq(get_n(seen.data, 48, 6), 0x10ull, tag + " origin seconds");
+    check_eq(get_n(seen.data, 54, 4), 20ull, tag + " origin nanoseconds");
+    check(seen.control[byte] && fcs_good(seen.data) && count_of(d) == 1, tag + " edited");
+  }
+
+  // correctionField bytes 22 to 25 are the four bytes after flagField
   PathDetail d = run_marked(false, f, true, {24}, s, &seen);
-  check_eq(seen.data[20], uint8_t{0x00}, "unwritten control flags");
-  check_eq(get_n(seen.data, 22, 8), m.corr, "unwritten control correction kept");
-  check_eq(get_n(seen.data, 48, 6), 0x10ull, "unwritten control origin seconds");
-  check_eq(get_n(seen.data, 54, 4), 20ull, "unwritten control origin nanoseconds");
-  check(seen.control[24] && fcs_good(seen.data) && count_of(d) == 1, "unwritten control edited");
+  check(passes(f, seen, {24}) && count_of(d) == 3, "control after flagField cancels insert");
 
   // flagField is written whole under insert, so its second byte cancels the insert
   Ptp two;
@@ -1110,24 +1217,24 @@ static void test_phc_slew_edges() {
   status_is(17, 0x03);
   tod_is(17, 0, 44, 0x051EB856);
   tod_is(18, 5, 0, 0x00000000);
-  status_is(19, 0x12);
+  status_is(19, 0x10);
   tod_is(19, 5, 2, 0xCF5C28F6);
   status_is(20, 0x10);
-  tod_is(20, 5, 5, 0x9EB851EC);
-  tod_is(21, 5, 8, 0x2E147AE2);
+  tod_is(20, 5, 5, 0x5EB851EC);
+  tod_is(21, 5, 7, 0xEE147AE2);
 
   check(phc.write(31, 0x114, 0), "step seconds");
   check(phc.write(32, 0x118, 100), "step nanoseconds");
   check(phc.write(78, 0x100, 0x4), "step");
   check(phc.write(79, 0x100, 0x8), "second slew");
-  tod_is(80, 5, 159, 0x3851EB94);
+  tod_is(80, 5, 158, 0xF851EB94);
   status_is(81, 0x13);
-  tod_is(81, 5, 162, 0x07AE148A);
+  tod_is(81, 5, 161, 0xC7AE148A);
   status_is(82, 0x22);
-  tod_is(82, 5, 264, 0xD70A3D80);
-  tod_is(83, 5, 267, 0xA6666676);
-  tod_is(84, 5, 270, 0x75C28F6C);
-  tod_is(85, 5, 273, 0x051EB862);
+  tod_is(82, 5, 264, 0x970A3D80);
+  tod_is(83, 5, 267, 0x66666676);
+  tod_is(84, 5, 270, 0x35C28F6C);
+  tod_is(85, 5, 272, 0xC51EB862);
   check_eq(phc.res(85), 0xD99999ull, "slew edge residence");
 
   // Read-only registers take writes without an error and keep their value
@@ -1294,6 +1401,7 @@ int main() {
   test_ipv6();
   test_runt();
   test_control_in_field();
+  test_field_guard();
   test_control_in_flags();
   test_third_start();
   test_ingress_rules();
