@@ -81,7 +81,7 @@ def top_tests(options):
     if not HEADER_CHECK.is_file():
         tests[-1].missing = f"{HEADER_CHECK} is missing"
 
-    tests.append(Test(name="model_selftest", command=make_words(options, "model-test")))
+    tests.append(Test(name="model_selftest", command=make_words(options, "model-selftest")))
     if not MODEL_MAKEFILE.is_file():
         tests[-1].missing = f"{MODEL_MAKEFILE} is missing"
 
