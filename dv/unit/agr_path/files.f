@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/agr_pkg.sv
+rtl/agr_gmii.sv
+rtl/agr_parse.sv
+rtl/agr_csum.sv
+rtl/agr_fcs.sv
+rtl/agr_tscalc.sv
+rtl/agr_edit.sv
+rtl/agr_path.sv
+dv/unit/agr_path/tb_agr_path.sv

@@ -1,0 +1,1297 @@
+// ============================================================================
+// tb_agr_path.sv: path testbench with a reference of every edit
+// ============================================================================
+module tb_agr_path;
+  import agr_pkg::*;
+
+  // ==========================================================================
+  // Reference constants
+  // ==========================================================================
+  localparam int KIND_L2 = 0;
+  localparam int KIND_IPV4 = 1;
+  localparam int KIND_IPV6 = 2;
+  localparam int KIND_OTHER = 3;
+
+  localparam longint unsigned RES_START = 64'h0000_0123_4567_8000;
+  localparam longint unsigned RES_STEP = 64'd167772;
+  localparam longint unsigned TOD_SEC_START = 64'h0000_5A5A_0001;
+  localparam longint unsigned TOD_NSEC_START = 64'd999_996_000;
+  localparam longint unsigned TOD_FRAC_START = 64'h0000_0000_7000_0000;
+  localparam longint unsigned TOD_STEP = {30'd0, 2'd2, 32'h8F5C_28F6};
+  localparam longint unsigned NS_PER_SEC = 64'd1_000_000_000;
+  localparam int OUT_DELAY = 6;
+
+  typedef byte unsigned bytes_t[$];
+  typedef bit ctrl_t[$];
+
+  // ==========================================================================
+  // Seeded generator
+  // ==========================================================================
+  int unsigned rnd_state;
+
+  function automatic int unsigned rnd();
+    rnd_state = rnd_state ^ (rnd_state << 13);
+    rnd_state = rnd_state ^ (rnd_state >> 17);
+    rnd_state = rnd_state ^ (rnd_state << 5);
+    return rnd_state;
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
+    return low + (rnd() % (high - low + 1));
+  endfunction
+
+  // ==========================================================================
+  // Reference arithmetic
+  // ==========================================================================
+  function automatic bit [31:0] crc32(bytes_t data);
+    bit [31:0] value;
+    value = 32'hFFFF_FFFF;
+    foreach (data[index]) begin
+      value = value ^ 32'(data[index]);
+      repeat (8) value = value[0] ? ((value >> 1) ^ 32'hEDB8_8320) : (value >> 1);
+    end
+    return ~value;
+  endfunction
+
+  function automatic bit [31:0] ones_sum(bytes_t data, int first, int count, bit [31:0] start);
+    bit [31:0] sum;
+    sum = start;
+    for (int index = 0; index < count; index += 2) begin
+      sum += 32'({data[first+index], (index + 1 < count) ? data[first+index+1] : 8'h00});
+    end
+    return sum;
+  endfunction
+
+  function automatic bit [15:0] ones_fold(bit [31:0] sum);
+    while (sum[31:16] != 0) sum = 32'(sum[15:0]) + 32'(sum[31:16]);
+    return sum[15:0];
+  endfunction
+
+  function automatic corr_t res_at(int when);
+    return RES_START + RES_STEP * longint'(when);
+  endfunction
+
+  function automatic tod_t tod_at(int when);
+    longint unsigned total;
+    longint unsigned nsec_total;
+    tod_t            value;
+    total      = TOD_FRAC_START + TOD_STEP * longint'(when);
+    nsec_total = TOD_NSEC_START + (total >> 32);
+    value.frac = total[31:0];
+    value.nsec = NSEC_W'(nsec_total % NS_PER_SEC);
+    value.sec  = SEC_W'(TOD_SEC_START + nsec_total / NS_PER_SEC);
+    return value;
+  endfunction
+
+  function automatic tod_ns_t tod_round(tod_t time_of_day, longint unsigned offset);
+    longint unsigned x;
+    longint unsigned nsec;
+    tod_ns_t         value;
+    x    = longint'(time_of_day.frac) + (offset << 16) + 64'h8000_0000;
+    nsec = longint'(time_of_day.nsec) + (x >> 32);
+    value.sec = time_of_day.sec;
+    if (nsec >= NS_PER_SEC) begin
+      nsec -= NS_PER_SEC;
+      value.sec = value.sec + 1;
+    end
+    value.nsec = NSEC_W'(nsec);
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Frame description
+  // ==========================================================================
+  typedef struct {
+    int               kind;
+    int               vlans;
+    int               ihl;
+    bit               lane4;
+    int               msg_type;
+    int               version;
+    bit               two_step;
+    byte unsigned     domain;
+    shortint unsigned seq_id;
+    longint unsigned  corr_old;
+    bit [79:0]        origin_old;
+    int               msg_len;
+    int               carried;
+    int               udp_extra;
+    bit               csum_zero;
+    int               min_len;
+    int               error_at;
+    int               cut_len;
+    bit               bad_fcs;
+    int               gap;
+    bit               no_term;
+    hint_t            hint;
+  } frame_t;
+
+  function automatic frame_t frame_default();
+    frame_t frame;
+    frame.kind       = KIND_L2;
+    frame.vlans      = 0;
+    frame.ihl        = 5;
+    frame.lane4      = 1'b0;
+    frame.msg_type   = 0;
+    frame.version    = 2;
+    frame.two_step   = 1'b0;
+    frame.domain     = 8'(rnd());
+    frame.seq_id     = 16'(rnd());
+    frame.corr_old   = {rnd(), rnd()} & 64'h0000_00FF_FFFF_FFFF;
+    frame.origin_old = '0;
+    frame.msg_len    = PTP_MIN_LENGTH;
+    frame.carried    = -1;
+    frame.udp_extra  = 0;
+    frame.csum_zero  = 1'b0;
+    frame.min_len    = 64;
+    frame.error_at   = -1;
+    frame.cut_len    = -1;
+    frame.bad_fcs    = 1'b0;
+    frame.gap        = 12;
+    frame.no_term    = 1'b0;
+    frame.hint       = hint_t'(rnd_range(1000, 3_000_000));
+    return frame;
+  endfunction
+
+  // ==========================================================================
+  // Stream of one path with its expected output
+  // ==========================================================================
+  class path_stream;
+    bit                            ingress;
+    string                         name;
+    gmii_word_t                    in_words           [$];
+    gmii_word_t                    exp_words          [$];
+    path_settings_t                set_words          [$];
+    bit                            tvalid_words       [$];
+    bit                            svalid_words       [$];
+    hint_t                         hint_at[int];
+    path_settings_t                settings;
+    bit                            time_valid;
+    bit                            settings_valid;
+    path_events_t                  exp_events         [$];
+    int                            exp_origin_nonzero;
+    shortint unsigned              exp_ts_seq         [$];
+    tod_ns_t                       exp_ts_tod         [$];
+    corr_t                         exp_ts_corr        [$];
+    int                            frames;
+    int                            lost_next;
+    int                            count_errored;
+    int                            count_edited;
+    int                            count_skipped;
+    int                            count_forced;
+    int                            count_lost;
+    int                            count_cut;
+    int                            count_rollover;
+    int                            count_unterminated;
+
+    logic             [ LANES-1:0] lane_ctrl;
+    logic             [DATA_W-1:0] lane_data;
+    logic             [ LANES-1:0] exp_ctrl;
+    logic             [DATA_W-1:0] exp_data;
+    int                            lane;
+
+    function new(bit is_ingress, string label);
+      ingress            = is_ingress;
+      name               = label;
+      settings           = '0;
+      time_valid         = 1'b1;
+      settings_valid     = 1'b1;
+      exp_origin_nonzero = 0;
+      frames             = 0;
+      lost_next          = 0;
+      count_errored      = 0;
+      count_edited       = 0;
+      count_skipped      = 0;
+      count_forced       = 0;
+      count_lost         = 0;
+      count_cut          = 0;
+      count_rollover     = 0;
+      count_unterminated = 0;
+      lane               = 0;
+    endfunction
+
+    function int cycle();
+      return in_words.size();
+    endfunction
+
+    function void put(bit ctrl, byte unsigned data, bit out_ctrl, byte unsigned out_data);
+      lane_ctrl[lane]      = ctrl;
+      lane_data[8*lane+:8] = data;
+      exp_ctrl[lane]       = out_ctrl;
+      exp_data[8*lane+:8]  = out_data;
+      lane++;
+      if (lane == LANES) begin
+        in_words.push_back('{ctrl: lane_ctrl, data: lane_data});
+        exp_words.push_back('{ctrl: exp_ctrl, data: exp_data});
+        set_words.push_back(settings);
+        tvalid_words.push_back(time_valid);
+        svalid_words.push_back(settings_valid);
+        lane = 0;
+      end
+    endfunction
+
+    function void idle_byte();
+      put(1'b1, CH_IDLE, 1'b1, CH_IDLE);
+    endfunction
+
+    function void idle_words(int count);
+      while (lane != 0) idle_byte();
+      repeat (count * LANES) idle_byte();
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Frame bytes
+    // --------------------------------------------------------------------------
+    function void build(frame_t frame, output bytes_t data, output int ptp, output int udp);
+      bytes_t ptp_bytes;
+      int     ip_start;
+      int     udp_len;
+      data = {};
+      udp  = -1;
+      data = {8'h01, 8'h1B, 8'h19, 8'h00, 8'h00, 8'h00, 8'h02, 8'h00, 8'h5E, 8'h10, 8'h20, 8'h30};
+      for (int tag = 0; tag < frame.vlans; tag++) begin
+        data.push_back((tag == 0 && frame.vlans == 2) ? 8'h88 : 8'h81);
+        data.push_back((tag == 0 && frame.vlans == 2) ? 8'hA8 : 8'h00);
+        data.push_back(8'h00);
+        data.push_back(8'(10 + tag));
+      end
+      case (frame.kind)
+        KIND_L2: begin
+          data.push_back(8'h88);
+          data.push_back(8'hF7);
+        end
+        KIND_IPV4: begin
+          data.push_back(8'h08);
+          data.push_back(8'h00);
+        end
+        KIND_IPV6: begin
+          data.push_back(8'h86);
+          data.push_back(8'hDD);
+        end
+        default: begin
+          data.push_back(8'h08);
+          data.push_back(8'h06);
+        end
+      endcase
+
+      // PTP message
+      ptp_bytes = {};
+      for (int index = 0; index < PTP_MIN_LENGTH || index < frame.msg_len; index++) begin
+        ptp_bytes.push_back(8'(rnd()));
+      end
+      ptp_bytes[0] = 8'(frame.msg_type);
+      ptp_bytes[1] = 8'(frame.version);
+      ptp_bytes[2] = 8'(frame.msg_len >> 8);
+      ptp_bytes[3] = 8'(frame.msg_len);
+      ptp_bytes[4] = frame.domain;
+      ptp_bytes[5] = 8'h00;
+      ptp_bytes[6] = {6'(rnd()), frame.two_step, 1'(rnd())};
+      for (int index = 0; index < 8; index++)
+      ptp_bytes[8+index] = 8'(frame.corr_old >> (56 - 8 * index));
+      ptp_bytes[30] = 8'(frame.seq_id >> 8);
+      ptp_bytes[31] = 8'(frame.seq_id);
+      for (int index = 0; index < 10; index++) begin
+        ptp_bytes[34+index] = 8'(frame.origin_old >> (72 - 8 * index));
+      end
+      while (ptp_bytes.size() > frame.msg_len) void'(ptp_bytes.pop_back());
+      if (frame.carried >= 0) begin
+        while (ptp_bytes.size() > frame.carried) void'(ptp_bytes.pop_back());
+      end
+      udp_len = 8 + frame.msg_len + frame.udp_extra;
+
+      case (frame.kind)
+        KIND_IPV4: begin
+          ip_start = data.size();
+          data.push_back(8'(8'h40 | frame.ihl));
+          data.push_back(8'h00);
+          data.push_back(8'((4 * frame.ihl + udp_len) >> 8));
+          data.push_back(8'(4 * frame.ihl + udp_len));
+          data.push_back(8'h12);
+          data.push_back(8'h34);
+          data.push_back(8'h00);
+          data.push_back(8'h00);
+          data.push_back(8'h40);
+          data.push_back(IP_PROTO_UDP);
+          data.push_back(8'h00);
+          data.push_back(8'h00);
+          data = {data, 8'd10, 8'd1, 8'd2, 8'd3, 8'd10, 8'd1, 8'd2, 8'd4};
+          repeat (4 * (frame.ihl - 5)) data.push_back(8'h01);
+          begin
+            bit [15:0] header;
+            header = ~ones_fold(ones_sum(data, ip_start, 4 * frame.ihl, 0));
+            data[ip_start+10] = header[15:8];
+            data[ip_start+11] = header[7:0];
+          end
+        end
+        KIND_IPV6: begin
+          data = {
+            data, 8'h60, 8'h00, 8'h00, 8'h00, 8'(udp_len >> 8), 8'(udp_len), IP_PROTO_UDP, 8'h40
+          };
+          for (int index = 0; index < 32; index++) data.push_back(8'(index + 1));
+        end
+        default: begin
+        end
+      endcase
+
+      if (frame.kind == KIND_IPV4 || frame.kind == KIND_IPV6) begin
+        udp  = data.size();
+        data = {data, 8'h01, 8'h3F, 8'h01, 8'h3F, 8'(udp_len >> 8), 8'(udp_len), 8'h00, 8'h00};
+      end
+      ptp  = data.size();
+      data = {data, ptp_bytes};
+      if (udp >= 0) repeat (frame.udp_extra) data.push_back(8'(rnd()));
+      if (udp >= 0) set_udp_csum(frame, data, udp, 0);
+      while (data.size() + 4 < frame.min_len) data.push_back(8'h00);
+    endfunction
+
+    function bit [31:0] pseudo_sum(frame_t frame, bytes_t data, int udp);
+      int        udp_len;
+      bit [31:0] sum;
+      udp_len = int'({data[udp+4], data[udp+5]});
+      if (frame.kind == KIND_IPV4) begin
+        sum = ones_sum(data, udp - 8, 8, 0);
+      end else begin
+        sum = ones_sum(data, udp - 32, 32, 0);
+      end
+      return sum + 32'(IP_PROTO_UDP) + 32'(udp_len);
+    endfunction
+
+    // full recomputation, with extra words that the checksum covers too
+    function void set_udp_csum(frame_t frame, ref bytes_t data, input int udp,
+                               input bit [31:0] extra);
+      bit [31:0] sum;
+      bit [15:0] value;
+      int        udp_len;
+      udp_len = int'({data[udp+4], data[udp+5]});
+      data[udp+6] = 8'h00;
+      data[udp+7] = 8'h00;
+      if (frame.csum_zero) return;
+      sum   = ones_sum(data, udp, udp_len, pseudo_sum(frame, data, udp)) + extra;
+      value = ~ones_fold(sum);
+      if (value == 16'h0000) value = 16'hFFFF;
+      data[udp+6] = value[15:8];
+      data[udp+7] = value[7:0];
+    endfunction
+
+    // --------------------------------------------------------------------------
+    // Reference edit
+    // --------------------------------------------------------------------------
+    function void send(frame_t frame);
+      bytes_t                 old_bytes;
+      bytes_t                 new_bytes;
+      ctrl_t                  is_ctrl;
+      int                     ptp;
+      int                     udp;
+      int                     length;
+      int                     start;
+      int                     sample;
+      bit                     cand;
+      bit                     malformed;
+      bit                     lost;
+      action_t                action;
+      op_e                    op;
+      bit                     op_time;
+      bit                     nonzero;
+      bit                     refused;
+      bit                     class_ok;
+      bit                     corr_en;
+      bit                     insert_en;
+      bit                     long_frame;
+      bit                     stop;
+      bit                     wrote;
+      bit                     corr_done;
+      bit                     origin_done;
+      bit                     flags_done;
+      bit                     origin_nonzero;
+      bit                     errored;
+      bit                     force_error;
+      longint unsigned        operand;
+      longint unsigned        corr_new;
+      tod_ns_t                tod_op;
+      bit              [79:0] origin_new;
+      bit              [31:0] fcs_delta;
+      bit              [31:0] fcs_old;
+      bytes_t                 body_old;
+      bytes_t                 csum_source;
+      bytes_t                 body_new;
+      path_events_t           event_exp;
+
+      build(frame, old_bytes, ptp, udp);
+      begin
+        bit [31:0] fcs;
+        fcs = crc32(old_bytes);
+        if (frame.bad_fcs) fcs = fcs ^ 32'h0000_0100;
+        for (int index = 0; index < 4; index++) old_bytes.push_back(8'(fcs >> (8 * index)));
+      end
+      if (frame.cut_len >= 0) begin
+        while (old_bytes.size() > frame.cut_len) void'(old_bytes.pop_back());
+      end
+      length  = old_bytes.size();
+      is_ctrl = {};
+      foreach (old_bytes[index]) is_ctrl.push_back(1'b0);
+      csum_source = old_bytes;
+      if (frame.error_at >= 0 && frame.error_at < length) begin
+        is_ctrl[frame.error_at]   = 1'b1;
+        old_bytes[frame.error_at] = CH_ERROR;
+      end
+      new_bytes = old_bytes;
+
+      // start position
+      if (frame.lane4) begin
+        if (lane > 4) while (lane != 0) idle_byte();
+        while (lane != 4) idle_byte();
+      end else begin
+        while (lane != 0) idle_byte();
+      end
+      start = cycle();
+      if ($test$plusargs("verbose")) begin
+        $display(
+            "%s frame %0d start %0d kind %0d vlans %0d ihl %0d lane4 %0d type %0d len %0d err %0d cut %0d",
+            name, frames, start, frame.kind, frame.vlans, frame.ihl, frame.lane4, frame.msg_type,
+            length, frame.error_at, frame.cut_len);
+      end
+      sample = ingress ? start : start + OUT_DELAY;
+      if (ingress) hint_at[start] = frame.hint;
+      else hint_at[start+OUT_DELAY+1] = frame.hint;
+      lost = (lost_next > 0);
+      if (lost_next > 0) lost_next--;
+
+      // classification
+      // the parser needs bytes through ptp+3 as data
+      cand = (frame.kind != KIND_OTHER) && (frame.version == 2) && (frame.msg_type < 4) &&
+          (length > ptp + 3) && !(frame.error_at >= 0 && frame.error_at <= ptp + 3);
+      malformed = (frame.msg_len < PTP_MIN_LENGTH);
+      action = settings.actions[frame.msg_type%4];
+      op = action.op;
+      if (ingress && op == OP_INSERT) op = OP_PASS;
+      op_time = (op == OP_SUB) || (op == OP_ADD);
+      nonzero = (action != '0);
+      refused = !settings_valid || malformed || ((op_time || action.enqueue) && !time_valid);
+      class_ok  = (frame.kind == KIND_L2) || (frame.kind == KIND_IPV4) ||
+          (frame.kind == KIND_IPV6 && frame.udp_extra >= 2);
+      corr_en = cand && !lost && class_ok && (op_time || action.asym) && !refused;
+      insert_en = cand && !lost && class_ok && !ingress && (op == OP_INSERT) && !refused;
+      long_frame = (length >= MIN_EDIT_FRAME);
+
+      // time operands
+      if (ingress) begin
+        operand = res_at(start) - longint'(settings.latency) - longint'(frame.hint);
+      end else begin
+        operand = res_at(sample) + longint'(settings.latency) + longint'(frame.hint);
+      end
+      corr_new = frame.corr_old;
+      if (op == OP_ADD) corr_new += operand;
+      if (op == OP_SUB) corr_new -= operand;
+      if (action.asym) begin
+        if (ingress) corr_new += longint'(settings.asym);
+        else corr_new -= longint'(settings.asym);
+      end
+      tod_op         = tod_round(tod_at(sample), longint'(settings.latency) + longint'(frame.hint));
+      origin_new     = {tod_op.sec, 2'b00, tod_op.nsec};
+
+      // fields in the order they leave
+      stop           = 1'b0;
+      wrote          = 1'b0;
+      corr_done      = 1'b0;
+      origin_done    = 1'b0;
+      flags_done     = 1'b0;
+      origin_nonzero = 1'b0;
+      if (frame.kind == KIND_IPV4 && (corr_en || insert_en)) begin
+        if (!span_ok(
+                is_ctrl,
+                length,
+                long_frame,
+                corr_en ? ptp + 8 : ptp + 6,
+                corr_en ? ptp + 19 : ptp + 10
+            ) || (insert_en && !span_ok(
+                is_ctrl, length, long_frame, ptp + 6, ptp + 6
+            )) || (!frame.csum_zero && !span_ok(
+                is_ctrl, length, long_frame, udp + 6, udp + 7
+            ))) begin
+          stop = 1'b1;
+        end
+      end
+      if (insert_en && !stop) begin
+        if (frame.kind != KIND_IPV4 && !span_ok(
+                is_ctrl, length, long_frame, ptp + 6, ptp + 10
+            )) begin
+          stop = 1'b1;
+        end else begin
+          new_bytes[ptp+6] = new_bytes[ptp+6] & ~8'h02;
+          flags_done = 1'b1;
+        end
+      end
+      if (corr_en && !stop) begin
+        if (frame.kind != KIND_IPV4 && !span_ok(
+                is_ctrl, length, long_frame, ptp + 8, ptp + 19
+            )) begin
+          stop = 1'b1;
+        end else begin
+          for (int index = 0; index < 8; index++)
+          new_bytes[ptp+8+index] = 8'(corr_new >> (56 - 8 * index));
+          corr_done = 1'b1;
+        end
+      end
+      if (insert_en && !stop) begin
+        if (!span_ok(is_ctrl, length, long_frame, ptp + 34, ptp + 47)) begin
+          stop = 1'b1;
+        end else begin
+          for (int index = 0; index < 10; index++) begin
+            new_bytes[ptp+34+index] = 8'(origin_new >> (72 - 8 * index));
+          end
+          origin_done    = 1'b1;
+          origin_nonzero = (frame.kind == KIND_IPV4) && (frame.origin_old != '0);
+        end
+      end
+      wrote = flags_done || corr_done || origin_done;
+
+      // UDP/IPv4 checksum, with the old originTimestamp counted as zero
+      if (frame.kind == KIND_IPV4 && wrote && !frame.csum_zero) begin
+        bit [31:0] extra;
+        bytes_t    csum_bytes;
+        // the checksum leaves first, so it covers a planned insert even
+        // when originTimestamp is cut later
+        extra = 0;
+        csum_bytes = new_bytes;
+        if (frame.error_at >= 0 && frame.error_at < length) begin
+          csum_bytes[frame.error_at] = csum_source[frame.error_at];
+        end
+        if (insert_en) begin
+          extra = ones_sum(csum_source, ptp + 34, 10, 0);
+          for (int index = 0; index < 10; index++) begin
+            csum_bytes[ptp+34+index] = 8'(origin_new >> (72 - 8 * index));
+          end
+        end
+        set_udp_csum(frame, csum_bytes, udp, extra);
+        new_bytes[udp+6] = csum_bytes[udp+6];
+        new_bytes[udp+7] = csum_bytes[udp+7];
+      end
+
+      // FCS delta over the bytes ahead of the last four
+      fcs_delta = '0;
+      if (length > 4) begin
+        body_old  = old_bytes[0:length-5];
+        body_new  = new_bytes[0:length-5];
+        fcs_delta = crc32(body_old) ^ crc32(body_new);
+      end
+      for (int index = 0; index < 4 && length >= 4 && !frame.no_term; index++) begin
+        if (!is_ctrl[length-4+index]) begin
+          new_bytes[length-4+index] ^= 8'(fcs_delta >> (8 * index));
+        end
+      end
+
+      // counting and the error character
+      if (lost) begin
+        errored     = cand;
+        force_error = ingress && cand;
+      end else begin
+        errored = cand && (!settings_valid || (nonzero && (refused || stop || frame.no_term ||
+            (corr_en && !corr_done) || (insert_en && !origin_done) || origin_nonzero)));
+        force_error = ingress && cand && !frame.no_term && (!settings_valid || (op_time && errored));
+      end
+      event_exp = '0;
+      if (errored) event_exp.errored = 1'b1;
+      else if (cand && !lost && wrote) event_exp.edited = 1'b1;
+      else if (cand && !lost && nonzero) event_exp.skipped = 1'b1;
+      if (event_exp != '0) exp_events.push_back(event_exp);
+      count_errored += event_exp.errored;
+      count_edited += event_exp.edited;
+      count_skipped += event_exp.skipped;
+      count_forced += force_error;
+      count_lost += lost;
+      count_cut += stop && wrote;
+      count_rollover += origin_done && (tod_op.sec != tod_at(sample).sec);
+      count_unterminated += frame.no_term && (event_exp != '0);
+      if (origin_nonzero) exp_origin_nonzero++;
+
+      // queue entries
+      if (cand && !lost && action.enqueue && settings_valid && !malformed &&
+          (!ingress || time_valid)) begin
+        exp_ts_seq.push_back({old_bytes[ptp+30], old_bytes[ptp+31]});
+        exp_ts_tod.push_back(tod_op);
+        exp_ts_corr.push_back(operand);
+      end
+
+      // line bytes
+      put(1'b1, CH_START, 1'b1, CH_START);
+      repeat (6) put(1'b0, PREAMBLE, 1'b0, PREAMBLE);
+      put(1'b0, SFD, 1'b0, SFD);
+      for (int index = 0; index < length; index++) begin
+        if (force_error && index == length - 1) begin
+          put(is_ctrl[index], old_bytes[index], 1'b1, CH_ERROR);
+        end else begin
+          put(is_ctrl[index], old_bytes[index], is_ctrl[index], new_bytes[index]);
+        end
+      end
+      if (!frame.no_term) begin
+        put(1'b1, CH_TERM, 1'b1, CH_TERM);
+        repeat (frame.gap) idle_byte();
+      end
+      frames++;
+    endfunction
+
+    function bit span_ok(ctrl_t is_ctrl, int length, bit long_frame, int first, int last);
+      if (!long_frame || last >= length) return 1'b0;
+      for (int index = first; index <= last; index++) if (is_ctrl[index]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // a start followed by another within four words loses its descriptor
+    function void send_displaced(frame_t frame, frame_t next);
+      lost_next = 1;
+      send(frame);
+      send(next);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Devices under test
+  // ==========================================================================
+  logic           clk;
+  logic           rst_n;
+  int             cycle;
+
+  gmii_word_t     tx_in;
+  gmii_word_t     tx_out;
+  hint_t          tx_hint;
+  path_settings_t tx_settings;
+  logic           tx_time_valid;
+  logic           tx_settings_valid;
+  path_events_t   tx_events;
+  logic           tx_origin_nonzero;
+  logic           tx_ts_valid;
+  frame_desc_t    tx_ts_desc;
+  tod_ns_t        tx_ts_tod;
+  corr_t          tx_ts_corr;
+
+  gmii_word_t     rx_in;
+  gmii_word_t     rx_out;
+  hint_t          rx_hint;
+  path_settings_t rx_settings;
+  logic           rx_time_valid;
+  logic           rx_settings_valid;
+  path_events_t   rx_events;
+  logic           rx_origin_nonzero;
+  logic           rx_ts_valid;
+  frame_desc_t    rx_ts_desc;
+  tod_ns_t        rx_ts_tod;
+  corr_t          rx_ts_corr;
+
+  corr_t          res_now;
+  tod_t           tod_now;
+
+  agr_path #(
+      .INGRESS (1'b0),
+      .MAX_VLAN(2)
+  ) u_tx (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_word          (tx_in),
+      .o_word          (tx_out),
+      .i_hint          (tx_hint),
+      .i_corr_time     (res_now),
+      .i_tod           (tod_now),
+      .i_time_valid    (tx_time_valid),
+      .i_settings      (tx_settings),
+      .i_settings_valid(tx_settings_valid),
+      .o_events        (tx_events),
+      .o_origin_nonzero(tx_origin_nonzero),
+      .o_ts_valid      (tx_ts_valid),
+      .o_ts_desc       (tx_ts_desc),
+      .o_ts_tod        (tx_ts_tod),
+      .o_ts_corr       (tx_ts_corr)
+  );
+
+  agr_path #(
+      .INGRESS (1'b1),
+      .MAX_VLAN(2)
+  ) u_rx (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_word          (rx_in),
+      .o_word          (rx_out),
+      .i_hint          (rx_hint),
+      .i_corr_time     (res_now),
+      .i_tod           ('0),
+      .i_time_valid    (rx_time_valid),
+      .i_settings      (rx_settings),
+      .i_settings_valid(rx_settings_valid),
+      .o_events        (rx_events),
+      .o_origin_nonzero(rx_origin_nonzero),
+      .o_ts_valid      (rx_ts_valid),
+      .o_ts_desc       (rx_ts_desc),
+      .o_ts_tod        (rx_ts_tod),
+      .o_ts_corr       (rx_ts_corr)
+  );
+
+  initial clk = 1'b0;
+  always #2 clk = ~clk;
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+  path_stream tx;
+  path_stream rx;
+
+  function automatic action_t act(bit enqueue, op_e op, bit asym);
+    return '{enqueue: enqueue, op: op, asym: asym};
+  endfunction
+
+  function automatic path_settings_t make_settings(action_t a0, action_t a1, action_t a2,
+                                                   action_t a3);
+    path_settings_t value;
+    value.latency = latency_t'(rnd_range(100, 2_000_000));
+    value.asym    = asym_t'(int'(rnd_range(0, 2_000_000)) - 1_000_000);
+    value.actions = {a3, a2, a1, a0};
+    return value;
+  endfunction
+
+  // a frame with every option drawn from the seed
+  function automatic frame_t random_frame(bit ingress);
+    frame_t frame;
+    frame = frame_default();
+    frame.kind =
+        int'(rnd_range(0, 9) < 5 ? KIND_L2 : (rnd_range(0, 5) == 0 ? KIND_OTHER : KIND_IPV4));
+    frame.vlans = int'(rnd_range(0, 2));
+    frame.ihl = int'(rnd_range(0, 3) == 0 ? rnd_range(6, 15) : 5);
+    frame.lane4 = rnd() [0];
+    frame.msg_type = int'(rnd_range(0, 4));
+    frame.two_step = rnd() [0];
+    frame.csum_zero = rnd_range(0, 7) == 0;
+    frame.min_len = int'(rnd_range(0, 7) == 0 ? 60 : rnd_range(64, 140));
+    frame.gap = int'(rnd_range(7, 30));
+    frame.msg_len = int'(rnd_range(0, 9) == 0 ? 40 : PTP_MIN_LENGTH + rnd_range(0, 20));
+    frame.bad_fcs = rnd_range(0, 9) == 0;
+    frame.error_at = rnd_range(0, 5) == 0 ? int'(rnd_range(14, 120)) : -1;
+    if (!ingress && frame.kind == KIND_IPV4 && rnd_range(0, 3) == 0) begin
+      frame.origin_old = {rnd(), rnd(), 16'(rnd())};
+    end
+    return frame;
+  endfunction
+
+  task automatic build_streams();
+    frame_t frame;
+    frame_t next;
+
+    // egress add with asymmetry and queue on type 0, insert on type 1
+    tx.settings = make_settings(act(1, OP_ADD, 1), act(0, OP_INSERT, 0), act(0, OP_SUB, 0),
+                                act(1, OP_PASS, 0));
+    tx.idle_words(12);
+
+    // L2 in lane 0 without tags, the tightest schedule
+    frame = frame_default();
+    tx.send(frame);
+    frame = frame_default();
+    frame.lane4 = 1'b1;
+    tx.send(frame);
+    for (int tags = 1; tags <= 2; tags++) begin
+      for (int upper = 0; upper < 2; upper++) begin
+        frame          = frame_default();
+        frame.vlans    = tags;
+        frame.lane4    = upper[0];
+        frame.msg_type = tags + upper;
+        tx.send(frame);
+      end
+    end
+
+    // insert with a two-step frame and a non-zero old value on L2
+    frame            = frame_default();
+    frame.msg_type   = 1;
+    frame.two_step   = 1'b1;
+    frame.origin_old = 80'h1234_5678_9ABC_DEF0_1122;
+    tx.send(frame);
+
+    // UDP/IPv4 add and insert, both start lanes, tags and options
+    for (int index = 0; index < 8; index++) begin
+      frame          = frame_default();
+      frame.kind     = KIND_IPV4;
+      frame.lane4    = index[0];
+      frame.vlans    = index % 3;
+      frame.ihl      = (index >= 4) ? 5 + index : 5;
+      frame.msg_type = int'(index[1]);
+      frame.two_step = index[2];
+      tx.send(frame);
+    end
+    frame           = frame_default();
+    frame.kind      = KIND_IPV4;
+    frame.csum_zero = 1'b1;
+    tx.send(frame);
+
+    // UDP/IPv4 insert with a non-zero old originTimestamp, both lanes
+    for (int upper = 0; upper < 2; upper++) begin
+      frame            = frame_default();
+      frame.kind       = KIND_IPV4;
+      frame.msg_type   = 1;
+      frame.lane4      = upper[0];
+      frame.origin_old = 80'h0000_0000_0001_0000_0005;
+      tx.send(frame);
+    end
+
+    // runts with PTP headers
+    frame         = frame_default();
+    frame.min_len = 0;
+    tx.send(frame);
+    frame          = frame_default();
+    frame.min_len  = 0;
+    frame.msg_type = 1;
+    frame.lane4    = 1'b1;
+    tx.send(frame);
+
+    // error character inside correctionField, both lanes
+    for (int upper = 0; upper < 2; upper++) begin
+      frame          = frame_default();
+      frame.lane4    = upper[0];
+      frame.error_at = 14 + 8 + 3;
+      tx.send(frame);
+    end
+
+    // error character inside originTimestamp, with the flags still written
+    frame          = frame_default();
+    frame.msg_type = 1;
+    frame.two_step = 1'b1;
+    frame.error_at = 14 + 40;
+    tx.send(frame);
+
+    // error character in the four bytes after the flags of an insert, which
+    // cancels the flags and every later field on L2 and UDP/IPv4
+    frame          = frame_default();
+    frame.msg_type = 1;
+    frame.two_step = 1'b1;
+    frame.error_at = 14 + 9;
+    tx.send(frame);
+    frame          = frame_default();
+    frame.kind     = KIND_IPV4;
+    frame.msg_type = 1;
+    frame.two_step = 1'b1;
+    frame.error_at = 42 + 12;
+    tx.send(frame);
+
+    // terminate inside correctionField of a long frame
+    frame         = frame_default();
+    frame.kind    = KIND_IPV4;
+    frame.ihl     = 15;
+    frame.vlans   = 2;
+    frame.cut_len = 22 + 60 + 8 + 8 + 4;
+    tx.send(frame);
+
+    // bad incoming FCS stays bad, malformed header, IPv6 without trailer,
+    // other traffic
+    frame         = frame_default();
+    frame.bad_fcs = 1'b1;
+    tx.send(frame);
+    frame         = frame_default();
+    frame.msg_len = 40;
+    tx.send(frame);
+    frame      = frame_default();
+    frame.kind = KIND_IPV6;
+    tx.send(frame);
+    frame      = frame_default();
+    frame.kind = KIND_OTHER;
+    tx.send(frame);
+    frame          = frame_default();
+    frame.msg_type = 3;
+    tx.send(frame);
+
+    // minimum gap back to back
+    for (int index = 0; index < 6; index++) begin
+      frame          = frame_default();
+      frame.gap      = 7;
+      frame.vlans    = index % 3;
+      frame.kind     = (index >= 3) ? KIND_IPV4 : KIND_L2;
+      frame.msg_type = int'(index[0]);
+      tx.send(frame);
+    end
+
+    // a start that displaces a runt while the frame before still leaves
+    frame     = frame_default();
+    frame.gap = 3;
+    tx.send(frame);
+    frame         = frame_default();
+    frame.min_len = 0;
+    frame.msg_len = 4;
+    frame.gap     = 1;
+    next          = frame_default();
+    next.kind     = KIND_OTHER;
+    tx.send_displaced(frame, next);
+
+    // a shorter displaced runt, so the frame before it still leaves for one
+    // more cycle while the third start arrives, counted from its held
+    // descriptor
+    frame         = frame_default();
+    frame.msg_len = 40;
+    frame.gap     = 3;
+    tx.send(frame);
+    frame         = frame_default();
+    frame.kind    = KIND_OTHER;
+    frame.cut_len = 10;
+    frame.gap     = 1;
+    next          = frame_default();
+    tx.send_displaced(frame, next);
+
+    // a runt that brings the next start two cycles later, ahead of an insert
+    frame         = frame_default();
+    frame.kind    = KIND_OTHER;
+    frame.cut_len = 2;
+    frame.gap     = 1;
+    next          = frame_default();
+    next.msg_type = 1;
+    tx.send_displaced(frame, next);
+
+    // starts in consecutive words, a lane-4 start cut off inside its
+    // preamble by the next start
+    frame         = frame_default();
+    frame.kind    = KIND_OTHER;
+    frame.lane4   = 1'b1;
+    frame.cut_len = 0;
+    frame.no_term = 1'b1;
+    next          = frame_default();
+    next.lane4    = 1'b1;
+    next.msg_type = 1;
+    tx.send_displaced(frame, next);
+
+    // a frame ended by the next start, with no terminate
+    frame         = frame_default();
+    frame.no_term = 1'b1;
+    tx.send(frame);
+    frame = frame_default();
+    tx.send(frame);
+
+    // a second rollover between the sample and the field
+    begin
+      int target;
+      target = 0;
+      for (int probe = tx.cycle(); probe < tx.cycle() + 20000; probe++) begin
+        if (tod_round(
+                tod_at(probe + OUT_DELAY), 64'(tx.settings.latency) + 64'd3_000_000
+            ).sec != tod_at(
+                probe + OUT_DELAY
+            ).sec) begin
+          target = probe;
+          break;
+        end
+      end
+      while (tx.cycle() + 2 < target) tx.idle_words(1);
+      for (int index = 0; index < 4; index++) begin
+        frame          = frame_default();
+        frame.msg_type = 1;
+        frame.gap      = 7;
+        frame.hint     = 3_000_000;
+        tx.send(frame);
+      end
+    end
+
+    // random mixture
+    tx.idle_words(10);
+    tx.settings = make_settings(act(1, OP_ADD, 0), act(1, OP_INSERT, 1), act(0, OP_SUB, 1),
+                                act(0, OP_PASS, 0));
+    tx.idle_words(10);
+    for (int index = 0; index < 60; index++) tx.send(random_frame(1'b0));
+    tx.idle_words(20);
+
+    // ingress subtract without follower lock takes the error character
+    rx.settings = make_settings(act(1, OP_SUB, 1), act(0, OP_INSERT, 0), act(0, OP_ADD, 0),
+                                act(1, OP_PASS, 0));
+    rx.time_valid = 1'b0;
+    rx.idle_words(12);
+    for (int index = 0; index < 4; index++) begin
+      frame          = frame_default();
+      frame.msg_type = index;
+      frame.kind     = index[1] ? KIND_IPV4 : KIND_L2;
+      rx.send(frame);
+    end
+
+    // subtract and the arrival operand with the follower locked
+    rx.idle_words(10);
+    rx.time_valid = 1'b1;
+    rx.idle_words(10);
+    for (int index = 0; index < 8; index++) begin
+      frame          = frame_default();
+      frame.msg_type = index % 4;
+      frame.lane4    = index[2];
+      frame.vlans    = index % 3;
+      frame.kind     = index[0] ? KIND_IPV4 : KIND_L2;
+      rx.send(frame);
+    end
+
+    // Close frames of 64 bytes with two tags, 80 bytes from start to start,
+    // so the last correction word meets the next sample.
+    for (int index = 0; index < 4; index++) begin
+      frame         = frame_default();
+      frame.vlans   = 2;
+      frame.carried = 38;
+      frame.gap     = 7;
+      rx.send(frame);
+    end
+
+    // close frames whose lock, settings validity and actions differ, so the
+    // frame still leaving keeps its own
+    begin
+      path_settings_t locked_settings;
+      path_settings_t queue_settings;
+      locked_settings = rx.settings;
+      queue_settings = make_settings(act(1, OP_PASS, 0), act(0, OP_PASS, 0), act(0, OP_PASS, 0),
+                                     act(0, OP_PASS, 0));
+      for (int index = 0; index < 5; index++) begin
+        frame = frame_default();
+        frame.vlans = 2;
+        frame.carried = 38;
+        frame.gap = 7;
+        frame.msg_type = (index == 2) ? 1 : 0;
+        rx.time_valid = (index != 1);
+        rx.settings_valid = (index != 2);
+        rx.settings = (index == 3) ? queue_settings : locked_settings;
+        rx.send(frame);
+      end
+      rx.time_valid     = 1'b1;
+      rx.settings_valid = 1'b1;
+      rx.settings       = locked_settings;
+      rx.idle_words(4);
+    end
+
+    // cut field and runt on ingress take the error character
+    frame          = frame_default();
+    frame.error_at = 14 + 10;
+    rx.send(frame);
+    frame         = frame_default();
+    frame.min_len = 0;
+    rx.send(frame);
+
+    // displaced runt on ingress
+    frame     = frame_default();
+    frame.gap = 3;
+    rx.send(frame);
+    frame         = frame_default();
+    frame.min_len = 0;
+    frame.msg_len = 4;
+    frame.gap     = 1;
+    next          = frame_default();
+    next.kind     = KIND_OTHER;
+    rx.send_displaced(frame, next);
+
+    // every candidate takes the error character while settings are invalid
+    rx.idle_words(10);
+    rx.settings_valid = 1'b0;
+    rx.idle_words(10);
+    for (int index = 0; index < 3; index++) begin
+      frame          = frame_default();
+      frame.msg_type = index + 1;
+      rx.send(frame);
+    end
+    frame      = frame_default();
+    frame.kind = KIND_OTHER;
+    rx.send(frame);
+
+    // random mixture
+    rx.idle_words(10);
+    rx.settings_valid = 1'b1;
+    rx.settings = make_settings(act(1, OP_SUB, 0), act(0, OP_INSERT, 1), act(1, OP_ADD, 1),
+                                act(0, OP_PASS, 1));
+    rx.idle_words(10);
+    for (int index = 0; index < 60; index++) rx.send(random_frame(1'b1));
+    rx.idle_words(20);
+
+    // equal lengths
+    while (tx.cycle() < rx.cycle()) tx.idle_words(1);
+    while (rx.cycle() < tx.cycle()) rx.idle_words(1);
+  endtask
+
+  // ==========================================================================
+  // Drive and check
+  // ==========================================================================
+  int errors;
+  int checked_words;
+
+  task automatic check_word(path_stream stream, gmii_word_t seen);
+    gmii_word_t expected;
+    if (cycle < OUT_DELAY || cycle - OUT_DELAY >= stream.exp_words.size()) expected = GMII_IDLE;
+    else expected = stream.exp_words[cycle-OUT_DELAY];
+    checked_words++;
+    if (seen !== expected) begin
+      errors++;
+      if (errors < 20) begin
+        $display("ERROR: %s cycle %0d: word %h_%h expected %h_%h", stream.name, cycle, seen.ctrl,
+                 seen.data, expected.ctrl, expected.data);
+      end
+    end
+  endtask
+
+  task automatic check_events(path_stream stream, path_events_t seen, logic nonzero,
+                              ref int origin_count);
+    if (seen != '0) begin
+      if (stream.exp_events.size() == 0) begin
+        errors++;
+        $display("ERROR: %s cycle %0d: unexpected event %b", stream.name, cycle, seen);
+      end else begin
+        path_events_t expected;
+        expected = stream.exp_events.pop_front();
+        if (seen != expected) begin
+          errors++;
+          $display("ERROR: %s cycle %0d: event %b expected %b", stream.name, cycle, seen, expected);
+        end
+      end
+    end
+    if (nonzero) origin_count++;
+  endtask
+
+  task automatic check_ts(path_stream stream, logic valid, frame_desc_t desc, tod_ns_t tod,
+                          corr_t corr);
+    if (!valid) return;
+    if (stream.exp_ts_seq.size() == 0) begin
+      errors++;
+      $display("ERROR: %s cycle %0d: unexpected timestamp", stream.name, cycle);
+      return;
+    end
+    begin
+      shortint unsigned seq;
+      tod_ns_t          tod_exp;
+      corr_t            corr_exp;
+      seq      = stream.exp_ts_seq.pop_front();
+      tod_exp  = stream.exp_ts_tod.pop_front();
+      corr_exp = stream.exp_ts_corr.pop_front();
+      if (desc.seq_id != seq || (!stream.ingress && tod != tod_exp) ||
+          (stream.ingress && corr != corr_exp)) begin
+        errors++;
+        $display("ERROR: %s cycle %0d: timestamp seq %h tod %h corr %h expected %h %h %h",
+                 stream.name, cycle, desc.seq_id, tod, corr, seq, tod_exp, corr_exp);
+      end
+    end
+  endtask
+
+  task automatic drive(path_stream stream, output gmii_word_t word, output hint_t hint,
+                       output path_settings_t settings, output logic time_valid,
+                       output logic settings_valid);
+    if (cycle < stream.in_words.size()) begin
+      word           = stream.in_words[cycle];
+      settings       = stream.set_words[cycle];
+      time_valid     = stream.tvalid_words[cycle];
+      settings_valid = stream.svalid_words[cycle];
+    end else begin
+      word           = GMII_IDLE;
+      settings       = stream.settings;
+      time_valid     = stream.time_valid;
+      settings_valid = stream.settings_valid;
+    end
+    hint = stream.hint_at.exists(cycle) ? stream.hint_at[cycle] : hint_t'(rnd());
+  endtask
+
+  // schedule corners (egress add at e+2, ingress correction word meeting
+  // the next sample)
+  int tight_adds;
+  int close_frames;
+
+  always @(posedge clk) begin
+    if (rst_n && u_tx.u_edit.o_corr_load && u_tx.u_tscalc.sample_d2_r) tight_adds++;
+    if (rst_n && u_rx.u_edit.o_corr_write && u_rx.u_edit.o_sample) close_frames++;
+  end
+
+  task automatic expect_least(string what, int seen, int least);
+    if (seen < least) begin
+      errors++;
+      $display("ERROR: %s occurred %0d times, at least %0d expected", what, seen, least);
+    end
+  endtask
+
+  int seed;
+  int tx_origin_count;
+  int rx_origin_count;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rnd_state = 32'h9E37_79B9 ^ (seed * 32'h0101_0101) ^ 32'h5;
+    if (rnd_state == 0) rnd_state = 1;
+    errors          = 0;
+    tight_adds      = 0;
+    close_frames    = 0;
+    checked_words   = 0;
+    tx_origin_count = 0;
+    rx_origin_count = 0;
+    tx              = new(1'b0, "egress");
+    rx              = new(1'b1, "ingress");
+    build_streams();
+
+    // the path drives idles in reset and ignores its input
+    rst_n = 1'b0;
+    cycle = 0;
+    tx_in = '{ctrl: 8'h01, data: 64'hD555_5555_5555_55FB};
+    rx_in = tx_in;
+    tx_hint = '0;
+    rx_hint = '0;
+    res_now = '0;
+    tod_now = '0;
+    tx_settings = '0;
+    rx_settings = '0;
+    tx_time_valid = 1'b1;
+    rx_time_valid = 1'b1;
+    tx_settings_valid = 1'b1;
+    rx_settings_valid = 1'b1;
+    repeat (4) @(negedge clk);
+    if (tx_out != GMII_IDLE || rx_out != GMII_IDLE) begin
+      errors++;
+      $display("ERROR: reset: output is not idle");
+    end
+    rst_n = 1'b1;
+
+    // inputs change at the falling edge, combinational outputs are read
+    // before the rising edge
+    for (cycle = 0; cycle < tx.in_words.size() + 2 * OUT_DELAY; cycle++) begin
+      res_now = res_at(cycle);
+      tod_now = tod_at(cycle);
+      drive(tx, tx_in, tx_hint, tx_settings, tx_time_valid, tx_settings_valid);
+      drive(rx, rx_in, rx_hint, rx_settings, rx_time_valid, rx_settings_valid);
+      #1;
+      check_word(tx, tx_out);
+      check_word(rx, rx_out);
+      check_events(tx, tx_events, tx_origin_nonzero, tx_origin_count);
+      check_events(rx, rx_events, rx_origin_nonzero, rx_origin_count);
+      check_ts(tx, tx_ts_valid, tx_ts_desc, tx_ts_tod, tx_ts_corr);
+      check_ts(rx, rx_ts_valid, rx_ts_desc, rx_ts_tod, rx_ts_corr);
+      @(negedge clk);
+    end
+
+    if (tx.exp_events.size() != 0 || rx.exp_events.size() != 0) begin
+      errors++;
+      $display("ERROR: events missing: egress %0d ingress %0d", tx.exp_events.size(),
+               rx.exp_events.size());
+    end
+    if (tx.exp_ts_seq.size() != 0 || rx.exp_ts_seq.size() != 0) begin
+      errors++;
+      $display("ERROR: timestamps missing: egress %0d ingress %0d", tx.exp_ts_seq.size(),
+               rx.exp_ts_seq.size());
+    end
+    if (tx_origin_count != tx.exp_origin_nonzero || rx_origin_count != 0) begin
+      errors++;
+      $display("ERROR: origin pulses: egress %0d expected %0d, ingress %0d", tx_origin_count,
+               tx.exp_origin_nonzero, rx_origin_count);
+    end
+    if (checked_words < 2 * tx.in_words.size()) begin
+      errors++;
+      $display("ERROR: only %0d words checked", checked_words);
+    end
+
+    // every directed case must have happened
+    expect_least("egress edited", tx.count_edited, 20);
+    expect_least("egress errored", tx.count_errored, 8);
+    expect_least("egress skipped", tx.count_skipped, 2);
+    expect_least("egress partial edit then cut", tx.count_cut, 1);
+    expect_least("egress displaced runt", tx.count_lost, 1);
+    expect_least("origin non-zero", tx.exp_origin_nonzero, 2);
+    expect_least("second rollover in the insert", tx.count_rollover, 1);
+    expect_least("frame ended by a start", tx.count_unterminated, 1);
+    expect_least("ingress edited", rx.count_edited, 8);
+    expect_least("ingress error character", rx.count_forced, 8);
+    expect_least("ingress displaced runt", rx.count_lost, 1);
+    expect_least("egress add at e+2", tight_adds, 1);
+    expect_least("ingress close frames", close_frames, 1);
+
+    if (errors != 0) $fatal(1, "tb_agr_path: %0d errors", errors);
+    $display("frames: egress %0d ingress %0d, words %0d", tx.frames, rx.frames, tx.in_words.size());
+    $display(
+        "egress: edited %0d skipped %0d errored %0d; ingress: edited %0d skipped %0d errored %0d forced %0d",
+        tx.count_edited, tx.count_skipped, tx.count_errored, rx.count_edited, rx.count_skipped,
+        rx.count_errored, rx.count_forced);
+    $display("e+2 adds %0d, close ingress frames %0d", tight_adds, close_frames);
+    $display("TEST PASSED tb_agr_path");
+    $finish;
+  end
+
+endmodule

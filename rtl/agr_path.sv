@@ -1,0 +1,326 @@
+// ============================================================================
+// agr_path.sv: one direction of one port
+// ============================================================================
+module agr_path
+  import agr_pkg::*;
+#(
+    parameter bit INGRESS  = 1'b0,
+    parameter int MAX_VLAN = 2
+) (
+    input  logic           i_clk,
+    input  logic           i_rst_n,
+    input  gmii_word_t     i_word,
+    output gmii_word_t     o_word,
+    input  hint_t          i_hint,
+    input  corr_t          i_corr_time,
+    input  tod_t           i_tod,
+    input  logic           i_time_valid,
+    input  path_settings_t i_settings,
+    input  logic           i_settings_valid,
+    output path_events_t   o_events,
+    output logic           o_origin_nonzero,
+    output logic           o_ts_valid,
+    output frame_desc_t    o_ts_desc,
+    output tod_ns_t        o_ts_tod,
+    output corr_t          o_ts_corr
+);
+
+  localparam int DEPTH = 6;
+
+  // ==========================================================================
+  // Delay line
+  // ==========================================================================
+  gmii_word_t [DEPTH:1] line_r;
+  gmii_word_t           fcs_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r <= {DEPTH{GMII_IDLE}};
+    end else begin
+      line_r[1] <= i_word;
+      for (int stage = 2; stage < DEPTH; stage++) begin
+        line_r[stage] <= line_r[stage-1];
+      end
+      line_r[DEPTH] <= fcs_word;
+    end
+  end
+
+  assign o_word = line_r[DEPTH];
+
+  // ==========================================================================
+  // Stream trackers
+  // ==========================================================================
+  logic        in_sof;
+  logic        in_sof_lane4;
+  logic        in_lane4;
+  logic        in_data;
+  widx_t       in_widx;
+  logic        in_term;
+  logic  [2:0] in_term_lane;
+  logic  [7:0] in_ctrl_lanes;
+
+  logic        out_sof;
+  logic        out_data;
+  widx_t       out_widx;
+  logic        out_term;
+
+  agr_gmii u_in_gmii (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (i_word),
+      .o_sof       (in_sof),
+      .o_sof_lane4 (in_sof_lane4),
+      .o_lane4     (in_lane4),
+      .o_data      (in_data),
+      .o_widx      (in_widx),
+      .o_term      (in_term),
+      .o_term_lane (in_term_lane),
+      .o_ctrl_lanes(in_ctrl_lanes)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       out_sof_lane4;
+  logic       out_lane4;
+  logic [2:0] out_term_lane;
+  logic [7:0] out_ctrl_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  agr_gmii u_out_gmii (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (line_r[5]),
+      .o_sof       (out_sof),
+      .o_sof_lane4 (out_sof_lane4),
+      .o_lane4     (out_lane4),
+      .o_data      (out_data),
+      .o_widx      (out_widx),
+      .o_term      (out_term),
+      .o_term_lane (out_term_lane),
+      .o_ctrl_lanes(out_ctrl_lanes)
+  );
+
+  // ==========================================================================
+  // Parser
+  // ==========================================================================
+  frame_desc_t desc;
+  logic        hdr_valid;
+  logic        tag_valid;
+
+  agr_parse #(
+      .MAX_VLAN(MAX_VLAN)
+  ) u_parse (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (i_word),
+      .i_sof       (in_sof),
+      .i_sof_lane4 (in_sof_lane4),
+      .i_data      (in_data),
+      .i_widx      (in_widx),
+      .i_ctrl_lanes(in_ctrl_lanes),
+      .o_desc      (desc),
+      .o_hdr_valid (hdr_valid),
+      .o_tag_valid (tag_valid)
+  );
+
+  // ==========================================================================
+  // Time operands
+  // ==========================================================================
+  logic    sample;
+  logic    corr_load;
+  corr_t   corr_value;
+  corr_t   op_a;
+  corr_t   op_b;
+  corr_t   corr_held;
+  tod_ns_t tod_op;
+
+  agr_tscalc #(
+      .INGRESS(INGRESS)
+  ) u_tscalc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sample    (sample),
+      .i_corr_time (i_corr_time),
+      .i_tod       (i_tod),
+      .i_hint      (i_hint),
+      .i_latency   (i_settings.latency),
+      .i_corr_load (corr_load),
+      .i_corr_value(corr_value),
+      .o_op_a      (op_a),
+      .o_op_b      (op_b),
+      .o_corr_held (corr_held),
+      .o_tod_op    (tod_op)
+  );
+
+  // ==========================================================================
+  // Editor
+  // ==========================================================================
+  frame_desc_t        csum_desc;
+  logic               corr_en;
+  logic               flags_clr;
+  logic               origin_en;
+  logic               cancel;
+  logic               csum_write;
+  logic        [15:0] csum_value;
+  gmii_word_t         edit_word;
+  logic        [ 7:0] edit_mask;
+  logic               force_error;
+  // read by the ingress checks only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               corr_write;
+  logic               lead_superseded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  agr_edit #(
+      .INGRESS(INGRESS)
+  ) u_edit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_line           (line_r[5:1]),
+      .i_in_sof         (in_sof),
+      .i_in_data        (in_data),
+      .i_in_lane4       (in_lane4),
+      .i_in_widx        (in_widx),
+      .i_in_term        (in_term),
+      .i_in_term_lane   (in_term_lane),
+      .i_out_sof        (out_sof),
+      .i_out_data       (out_data),
+      .i_out_widx       (out_widx),
+      .i_out_term       (out_term),
+      .i_desc           (desc),
+      .i_hdr_valid      (hdr_valid),
+      .i_tag_valid      (tag_valid),
+      .i_settings       (i_settings),
+      .i_settings_valid (i_settings_valid),
+      .i_time_valid     (i_time_valid),
+      .o_sample         (sample),
+      .i_op_a           (op_a),
+      .i_op_b           (op_b),
+      .i_corr_held      (corr_held),
+      .i_tod_op         (tod_op),
+      .o_corr_load      (corr_load),
+      .o_corr_value     (corr_value),
+      .o_csum_desc      (csum_desc),
+      .o_corr_en        (corr_en),
+      .o_flags_clr      (flags_clr),
+      .o_origin_en      (origin_en),
+      .o_cancel         (cancel),
+      .i_csum_write     (csum_write),
+      .i_csum_value     (csum_value),
+      .o_edit           (edit_word),
+      .o_edit_mask      (edit_mask),
+      .o_force_error    (force_error),
+      .o_events         (o_events),
+      .o_origin_nonzero (o_origin_nonzero),
+      .o_ts_valid       (o_ts_valid),
+      .o_ts_desc        (o_ts_desc),
+      .o_corr_write     (corr_write),
+      .o_lead_superseded(lead_superseded)
+  );
+
+  // ==========================================================================
+  // Checksum and FCS
+  // ==========================================================================
+  agr_csum u_csum (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_line      (line_r[5:1]),
+      .i_out_widx  (out_widx),
+      .i_out_data  (out_data),
+      .i_out_sof   (out_sof),
+      .i_desc      (csum_desc),
+      .i_corr_en   (corr_en),
+      .i_corr_new  (corr_held),
+      .i_flags_clr (flags_clr),
+      .i_origin_en (origin_en),
+      .i_origin_new(tod_op),
+      .i_cancel    (cancel),
+      .o_csum_write(csum_write),
+      .o_csum_value(csum_value)
+  );
+
+  agr_fcs u_fcs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_old        (line_r[5]),
+      .i_next       (line_r[4]),
+      .i_edit       (edit_word),
+      .i_edit_mask  (edit_mask),
+      .i_sof        (out_sof),
+      .i_force_error(force_error),
+      .o_word       (fcs_word)
+  );
+
+  // ==========================================================================
+  // Timestamp outputs
+  // ==========================================================================
+  assign o_ts_tod  = tod_op;
+  assign o_ts_corr = op_a + op_b;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // previous cycle, for the checks below
+  gmii_word_t              last_r5;
+  gmii_word_t              last_edit;
+  logic                    last_data;
+  // read by the ingress check only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    last_force;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [DATA_W-1:0] last_ctrl_bits;
+  logic       [ LANES-1:0] added_ctrl;
+
+  always_ff @(posedge i_clk) begin
+    last_r5    <= line_r[5];
+    last_edit  <= fcs_word;
+    last_data  <= out_data;
+    last_force <= force_error;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      last_ctrl_bits[8*lane+:8] = {8{last_r5.ctrl[lane]}};
+    end
+  end
+
+  assign added_ctrl = o_word.ctrl & ~last_r5.ctrl;
+
+  // fixed latency, R6 being the edited R5 of the cycle before
+  a_fixed_latency :
+  assert property (o_word == last_edit);
+
+  // words outside frame data leave exactly as they entered
+  a_outside_unchanged :
+  assert property (!last_data |-> o_word == last_r5);
+
+  // no control character is removed, and one is added only as the error
+  // character of the ingress rule
+  a_ctrl_kept :
+  assert property ((last_r5.ctrl & ~o_word.ctrl) == '0);
+
+  if (INGRESS) begin : g_error_character
+    a_ctrl_added :
+    assert property (added_ctrl != '0 |-> last_force && $onehot(added_ctrl));
+  end else begin : g_no_error_character
+    a_ctrl_added :
+    assert property (added_ctrl == '0);
+  end
+
+  // control lanes keep their character
+  a_ctrl_data_kept :
+  assert property (((o_word.data ^ last_r5.data) & last_ctrl_bits) == '0);
+
+  // On close ingress frames the last correction word of a frame may load R6
+  // in the cycle of the next frame's sample, never after it.
+  if (INGRESS) begin : g_close_frames
+    a_close_frames :
+    assert property (corr_write |-> !lead_superseded);
+  end
+`endif
+
+endmodule

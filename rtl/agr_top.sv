@@ -1,0 +1,240 @@
+// ============================================================================
+// agr_top.sv: four-port PTP timestamping engine top level
+// ============================================================================
+module agr_top
+  import agr_pkg::*;
+#(
+    parameter int NUM_PORTS = 4,
+    parameter int MAX_VLAN  = 2,
+    parameter int TSQ_DEPTH = 32
+) (
+    // core and transmit clock
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // recovered receive clocks
+    input logic [NUM_PORTS-1:0] i_rx_clk,
+    input logic [NUM_PORTS-1:0] i_rx_rst_n,
+
+    // egress, MAC side
+    input logic [NUM_PORTS-1:0][DATA_W-1:0] i_tx_mac_data,
+    input logic [NUM_PORTS-1:0][CTRL_W-1:0] i_tx_mac_ctrl,
+
+    // egress, PCS side
+    output logic [NUM_PORTS-1:0][DATA_W-1:0] o_tx_pcs_data,
+    output logic [NUM_PORTS-1:0][CTRL_W-1:0] o_tx_pcs_ctrl,
+    input  logic [NUM_PORTS-1:0][HINT_W-1:0] i_tx_pcs_hint,
+
+    // ingress, PCS side
+    input logic [NUM_PORTS-1:0][DATA_W-1:0] i_rx_pcs_data,
+    input logic [NUM_PORTS-1:0][CTRL_W-1:0] i_rx_pcs_ctrl,
+    input logic [NUM_PORTS-1:0][HINT_W-1:0] i_rx_pcs_hint,
+
+    // ingress, MAC side
+    output logic [NUM_PORTS-1:0][DATA_W-1:0] o_rx_mac_data,
+    output logic [NUM_PORTS-1:0][CTRL_W-1:0] o_rx_mac_ctrl,
+
+    // APB4
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [REG_ADDR_W-1:0] i_paddr,
+    input  logic [          31:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic                  o_pready,
+    output logic [          31:0] o_prdata,
+    output logic                  o_pslverr,
+
+    // interrupt, time outputs and event inputs
+    output logic       o_irq,
+    output logic       o_pps,
+    output logic       o_strobe,
+    input  logic [1:0] i_event
+);
+
+  // ==========================================================================
+  // Time of day
+  // ==========================================================================
+  reg_req_t        phc_reg;
+  logic     [31:0] phc_rdata;
+  logic            phc_err;
+  tod_t            tod;
+  corr_t           res;
+  logic     [11:0] res_gray;
+  logic     [ 1:0] epoch_gray;
+  logic            step_pulse;
+
+  agr_phc u_phc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_reg       (phc_reg),
+      .o_reg_rdata (phc_rdata),
+      .o_reg_err   (phc_err),
+      .o_tod       (tod),
+      .o_res       (res),
+      .o_res_gray  (res_gray),
+      .o_epoch_gray(epoch_gray),
+      .o_step_pulse(step_pulse)
+  );
+
+  // ==========================================================================
+  // Register file
+  // ==========================================================================
+  path_settings_t [NUM_PORTS-1:0]      tx_settings;
+  logic           [NUM_PORTS-1:0]      rx_cfg_req;
+  logic           [NUM_PORTS-1:0]      rx_cfg_invalid;
+  path_settings_t                      rx_cfg_data;
+  logic           [NUM_PORTS-1:0]      rx_cfg_ack;
+  logic           [NUM_PORTS-1:0]      rx_ready;
+  path_events_t   [NUM_PORTS-1:0]      tx_events;
+  logic           [NUM_PORTS-1:0][2:0] rx_event_toggles;
+  logic           [NUM_PORTS-1:0]      origin_nonzero;
+
+  agr_regs #(
+      .NUM_PORTS(NUM_PORTS),
+      .MAX_VLAN (MAX_VLAN),
+      .TSQ_DEPTH(TSQ_DEPTH)
+  ) u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_pready          (o_pready),
+      .o_prdata          (o_prdata),
+      .o_pslverr         (o_pslverr),
+      .o_phc_reg         (phc_reg),
+      .i_phc_rdata       (phc_rdata),
+      .i_phc_err         (phc_err),
+      .o_tx_settings     (tx_settings),
+      .o_rx_cfg_req      (rx_cfg_req),
+      .o_rx_cfg_invalid  (rx_cfg_invalid),
+      .o_rx_cfg_data     (rx_cfg_data),
+      .i_rx_cfg_ack      (rx_cfg_ack),
+      .i_rx_ready        (rx_ready),
+      .i_tx_events       (tx_events),
+      .i_rx_event_toggles(rx_event_toggles),
+      .i_origin_nonzero  (origin_nonzero),
+      .i_step_pulse      (step_pulse),
+      .o_irq             (o_irq)
+  );
+
+  // ==========================================================================
+  // Per-port paths
+  // ==========================================================================
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    gmii_word_t     tx_in;
+    gmii_word_t     tx_out;
+    gmii_word_t     rx_in;
+    gmii_word_t     rx_out;
+    path_settings_t rx_settings;
+    logic           rx_settings_valid;
+    path_events_t   rx_events;
+
+    // the queue is not built yet, so the timestamp outputs stay open
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic           tx_ts_valid;
+    frame_desc_t    tx_ts_desc;
+    tod_ns_t        tx_ts_tod;
+    corr_t          tx_ts_corr;
+    logic           rx_ts_valid;
+    frame_desc_t    rx_ts_desc;
+    tod_ns_t        rx_ts_tod;
+    corr_t          rx_ts_corr;
+    logic           rx_origin_nonzero;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign tx_in.data          = i_tx_mac_data[port];
+    assign tx_in.ctrl          = i_tx_mac_ctrl[port];
+    assign o_tx_pcs_data[port] = tx_out.data;
+    assign o_tx_pcs_ctrl[port] = tx_out.ctrl;
+
+    assign rx_in.data          = i_rx_pcs_data[port];
+    assign rx_in.ctrl          = i_rx_pcs_ctrl[port];
+    assign o_rx_mac_data[port] = rx_out.data;
+    assign o_rx_mac_ctrl[port] = rx_out.ctrl;
+
+    // egress, core clock
+    agr_path #(
+        .INGRESS (1'b0),
+        .MAX_VLAN(MAX_VLAN)
+    ) u_tx_path (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_word          (tx_in),
+        .o_word          (tx_out),
+        .i_hint          (i_tx_pcs_hint[port]),
+        .i_corr_time     (res),
+        .i_tod           (tod),
+        .i_time_valid    (1'b1),
+        .i_settings      (tx_settings[port]),
+        .i_settings_valid(1'b1),
+        .o_events        (tx_events[port]),
+        .o_origin_nonzero(origin_nonzero[port]),
+        .o_ts_valid      (tx_ts_valid),
+        .o_ts_desc       (tx_ts_desc),
+        .o_ts_tod        (tx_ts_tod),
+        .o_ts_corr       (tx_ts_corr)
+    );
+
+    // ingress settings and counter crossing, receive clock
+    agr_rxcfg u_rxcfg (
+        .i_clk           (i_rx_clk[port]),
+        .i_rst_n         (i_rx_rst_n[port]),
+        .i_core_rst_n    (i_rst_n),
+        .i_cfg_req       (rx_cfg_req[port]),
+        .i_cfg_invalid   (rx_cfg_invalid[port]),
+        .i_cfg_data      (rx_cfg_data),
+        .o_cfg_ack       (rx_cfg_ack[port]),
+        .o_ready         (rx_ready[port]),
+        .o_settings      (rx_settings),
+        .o_settings_valid(rx_settings_valid),
+        .i_events        (rx_events),
+        .o_event_toggles (rx_event_toggles[port])
+    );
+
+    // Ingress, receive clock. The time followers are not built yet, so the
+    // ingress time is held invalid and subtract or add frames take the
+    // error-character rule.
+    agr_path #(
+        .INGRESS (1'b1),
+        .MAX_VLAN(MAX_VLAN)
+    ) u_rx_path (
+        .i_clk           (i_rx_clk[port]),
+        .i_rst_n         (i_rx_rst_n[port]),
+        .i_word          (rx_in),
+        .o_word          (rx_out),
+        .i_hint          (i_rx_pcs_hint[port]),
+        .i_corr_time     ('0),
+        .i_tod           ('0),
+        .i_time_valid    (1'b0),
+        .i_settings      (rx_settings),
+        .i_settings_valid(rx_settings_valid),
+        .o_events        (rx_events),
+        .o_origin_nonzero(rx_origin_nonzero),
+        .o_ts_valid      (rx_ts_valid),
+        .o_ts_desc       (rx_ts_desc),
+        .o_ts_tod        (rx_ts_tod),
+        .o_ts_corr       (rx_ts_corr)
+    );
+  end
+
+  // ==========================================================================
+  // Not built yet
+  // ==========================================================================
+  // The followers, the queue and the event unit land later. Their outputs
+  // are held inactive and their inputs are left open.
+  assign o_pps    = 1'b0;
+  assign o_strobe = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_later;
+  assign unused_later = ^{i_event, res_gray, epoch_gray};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
