@@ -360,9 +360,13 @@ byte leaves. In detail:
   the action writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only,
   and the checksum then does not match, which matters only for a frame that already carries a control
   character or ends early.
-* A start that arrives on the input while words of two earlier frames are still in the first five words
-  of the delay line (a third start, possible only with runts or a broken stream) makes that frame pass
-  unedited. A frame that is ended by a new start instead of a terminate gets no FCS update.
+* A start that enters while an earlier start word is still in the first four words of the delay line
+  (possible only with runts or a broken stream) takes the descriptor of that earlier frame, which is
+  shorter than 32 bytes. The earlier frame is called displaced. It passes unedited and, if its bytes
+  through H+3 had entered as data as a candidate before the new start, it is counted as errored and on
+  ingress gets the error character, whatever its action. The new frame is handled normally.
+* A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as
+  errored if it is a candidate with a non-zero action. Fields written before the new start stay.
 
 Counting
 --------
@@ -377,15 +381,18 @@ in the order below.
    * - Counter
      - Frames
    * - errored
-     - A runt, a malformed candidate, a cut field, a third start, an ingress subtract or add while the
-       ingress time or settings are invalid, a UDP/IPv4 insert with a non-zero old originTimestamp
+     - A runt, a malformed candidate, a cut field, a displaced frame, a frame ended by a new start, an
+       ingress action that needs the time (subtract, add or QUEUE) while the ingress time is invalid, any
+       ingress candidate while the ingress settings are invalid, a UDP/IPv4 insert with a non-zero old
+       originTimestamp
    * - edited
      - At least one field was written
    * - skipped
      - No field written for a defined reason: QUEUE only, ingress insert decoded as pass, UDP/IPv6 without
        a trailer
 
-A third start is counted as errored whatever the frame holds.
+On ingress while the time is invalid, a candidate whose action needs the time writes no field and pushes
+no queue entry, even when ASYM is set.
 
 Ingress error character
 -----------------------
@@ -396,7 +403,7 @@ correctionField. An ingress candidate whose OP is subtract or add and whose corr
 (ingress time invalid, runt, malformed, cut field) leaves with an error character in place of its last FCS
 byte. This includes a UDP/IPv6 candidate without a trailer, which is still counted as skipped. While the
 port's ingress settings are invalid, every ingress candidate leaves that way, because its action is not
-known. A frame behind a third start on ingress leaves that way too. This is the only case in
+known. A displaced candidate on ingress leaves that way too. This is the only case in
 which the engine writes a control character.
 
 UDP/IPv4 insertion
