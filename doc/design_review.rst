@@ -41,7 +41,7 @@ The findings of the first review are listed below.
      - Serious
      - An ingress candidate with subtract or add that is not edited leaves with an error character in place
        of its last FCS byte and is counted as errored.
-     - planned
+     - tb_agr_path (ingress error character), top-level ingress_actions
    * - 2
      - UDP/IPv4 insertion with the checksum in lane 4 or 6 of its word. The last bytes of the old
        originTimestamp enter after the checksum has left, so a two-step Sync carrying an estimate leaves
@@ -49,7 +49,7 @@ The findings of the first review are listed below.
      - Serious
      - The update takes the old originTimestamp as zero in every layout. A non-zero old value is counted as
        errored with an interrupt cause, and the deviation stands in the known-issues list.
-     - planned
+     - top-level egress_udp4_origin, tb_agr_path
    * - 3
      - Commit to a port whose receive domain is in reset. The ingress part waited with no limit while the
        shared shadow held the only copy, and a shadow write two cycles after a commit changed data that the
@@ -57,107 +57,107 @@ The findings of the first review are listed below.
      - Serious
      - The shadow is locked during a commit (PSLVERR), the handshake has a time limit, and a commit to a
        port in receive reset or timing out drops its ingress part at once with a status bit.
-     - planned
+     - tb_agr_regs (commit during receive reset, shadow write after commit, stopped receive clock)
    * - 4
      - Software steps the time of day while an ingress entry is between arrival and queue intake. The
        converted time lands on the new scale while egress entries of the same cycle stay on the old one.
      - Serious
      - The step epoch is recorded at arrival and an entry converted after a later step carries a step flag.
        Steps and loads are at least 64 cycles apart so the 2-bit epoch cannot wrap.
-     - planned
+     - planned (queue not built)
    * - 5
      - A Gray-coded event count crosses a one-sided reset. A receive reset turns count 5 into 0 in one cycle,
        so the core adds phantom errors, and a core reset alone shows old errors after reset.
      - Serious
      - Receive events cross as toggles, every crossing is re-baselined when the core leaves reset and while
        the other side's reset level is set, and each passes one more synchronizer stage than that level.
-     - planned
+     - tb_agr_regs (counts exact across each one-sided reset, events up to the reset edge), top-level reset_core and reset_rx0 to reset_rx3
    * - 6
      - The flip-flop budget recomputed bottom-up comes to about 10,700 against the target of 10,000.
      - Serious
      - Egress queue entries are read from the operand and descriptor, event captures go to the queue, the
        follower increment is combinational, insertion is rounded to the nanosecond and fields are narrowed.
        The allocations still sum to 10,318, so the gap remains open (see section 3, case 4).
-     - planned (make synth)
+     - make synth
    * - 7
      - The IPv4 checksum fold took the new correctionField through a 64-bit add into the ones'-complement
        sum, about 3.4 ns.
      - Serious
      - The fold uses the word sum of the operand and the carry out of the add, or equivalent terms computed
        a cycle ahead, so no new correctionField is summed behind the adder.
-     - planned
+     - tb_agr_csum (starts in lanes 0 and 4), make synth
    * - 8
      - Egress e+1 and e+2 had no slack. The hint went through a 64-bit add into a flop at e+1, and the FCS
        pattern of the first correction word needed the adder output and then a CRC matrix.
      - Serious
      - The hint is registered with no logic in front and joins at e+2 through one carry-save stage. The FCS
        takes old bytes from R5 and new bytes from R6 one cycle later.
-     - planned
+     - tb_agr_path (egress L2 lane-0 add at e+2), make synth
    * - 9
      - The time-of-day update (carry-save, 62-bit add, compare with 10^9, load mux) came to about 2.7 ns.
      - Serious
      - The sum and the sum minus 10^9 are computed in parallel and selected on the sign, with seconds + 1
        precomputed.
-     - planned
+     - tb_agr_phc (rollover during adjust, step and slew), make synth
    * - 10
      - The queue intake converter T_now − (R_now − arrival) with the wrap at 10^9 and the write fan-out came
        to about 3.0 ns.
      - Serious
      - The converter takes two cycles, within the queue allocation.
-     - planned
+     - planned (queue not built)
    * - 11
      - For UDP/IPv4 the old correctionField reaches R1 at e+3, not e+2 as the schedule said.
      - Minor
      - Schedule text corrected.
-     - planned
+     - tb_agr_csum, top-level egress_udp4_add
    * - 12
      - At eight ports the sixteen sources offer up to 1.6 queue entries a cycle against one write.
      - Minor
      - The limit is stated and the excess is dropped and counted.
-     - planned
+     - planned (queue not built)
    * - 13
      - At eight ports a 64-entry queue is 64 × 64 = 4,096 bits, not the figure given.
      - Minor
      - The entry width is given as a function of NUM_PORTS.
-     - planned
+     - planned (queue not built)
    * - 14
      - Software reads the time word of an empty queue, an entry is pushed, and the tag read pops it, pairing
        the wrong time with the tag.
      - Minor
      - A TSQ_TAG read pops and latches the time word, so one read sequence returns one entry.
-     - planned
+     - planned (queue not built)
    * - 15
      - The Gray-coded counter moves at most one step a cycle only while the increment is below 4 ns.
      - Minor
      - The increment has a 2-bit nanosecond field.
-     - planned
+     - tb_agr_phc (largest increment, one-bit Gray change asserted)
    * - 16
      - An IPv6 frame with its trailer past byte 2047 wraps the position counter and writes into the payload.
      - Minor
      - The counter saturates and such a trailer counts as absent.
-     - planned
+     - tb_agr_parse (trailer limit), model self-test
    * - 17
      - With the terminate in lanes 0 to 3 the FCS lane is known five cycles ahead, not six.
      - Minor
      - Text corrected.
-     - planned
+     - tb_agr_fcs (every terminate lane and start lane)
    * - 18
      - An ingress action of insert had no defined meaning in a 2-bit operation code.
      - Minor
      - Insert is decoded as pass on ingress.
-     - planned
+     - top-level ingress_actions, tb_agr_path
    * - 19
      - In a 34-byte frame the correctionField can share a word with the FCS, so the FCS fold would need the
        adder output in the same cycle.
      - Minor
      - Frames shorter than 64 bytes are never edited.
-     - planned
+     - top-level runts, tb_agr_path
    * - 20
      - On ingress the last correctionField word of one frame loads R6 in the cycle of the next frame's
        sample, with no spare cycle.
      - Minor
      - Kept, with an assertion.
-     - planned
+     - agr_path assertion, tb_agr_path (close ingress frames)
 
 Second reading
 ==============
@@ -180,7 +180,7 @@ The cases of the second reading are listed below.
      - Serious
      - Ingress settings carry a valid bit, cleared by receive reset, core reset and a dropped commit and set
        only by a completed commit. While it is clear every ingress candidate gets the error character.
-     - planned
+     - tb_agr_regs (valid bit after receive reset and commit), top-level reset_rx0 to reset_rx3
    * - 2
      - A receive clock stops for exactly ten wraps of the compared counter bits (163.84 µs) without a reset.
        The phase error reads zero, lock never drops, and every ingress time is 163.84 µs early.
@@ -195,14 +195,14 @@ The cases of the second reading are listed below.
      - Serious
      - On a drop the core holds an invalid level to that port, released only when a later commit to the port
        is acknowledged, so stale settings are never used.
-     - planned
+     - tb_agr_regs (commit to a stopped receive clock, stale request after the clock resumes)
    * - 4
      - The plan's flip-flop total is 10,318 against the limit of 10,000, and its active-settings and
        follower rows are low, so the real total is nearer 10,500.
      - Serious
      - Open. The rows are recounted from field widths at the first synthesis of the whole design, and the
        queue storage is the candidate for the saving.
-     - planned (make synth)
+     - make synth
    * - 5
      - Four ports at line rate with every frame queued. A mailbox served last by round-robin is busy for
        about twelve cycles, so the port's next entry is dropped while the queue has room.
