@@ -372,7 +372,7 @@ Counting
 --------
 
 Each port has an edited, a skipped and an errored counter, which count frames of both directions. A
-candidate whose action is zero is not counted. Any other candidate adds one to exactly one counter, chosen
+candidate whose action is zero is not counted, except a displaced frame. Any other candidate adds one to exactly one counter, chosen
 in the order below.
 
 .. list-table::
@@ -392,7 +392,8 @@ in the order below.
        a trailer
 
 On ingress while the time is invalid, a candidate whose action needs the time writes no field and pushes
-no queue entry, even when ASYM is set.
+no queue entry, even when ASYM is set. Without subtract or add such a frame leaves without its asymmetry
+correction but with no error character, because its correctionField is then wrong only by the asymmetry.
 
 Ingress error character
 -----------------------
