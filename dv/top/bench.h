@@ -15,6 +15,9 @@
 #ifndef AGR_NUM_PORTS
 #define AGR_NUM_PORTS 4
 #endif
+#ifndef AGR_MAX_VLAN
+#define AGR_MAX_VLAN 2
+#endif
 
 class Vagr_top;
 class VerilatedContext;
@@ -27,6 +30,7 @@ using agr_model::Word;
 
 constexpr int NUM_PORTS = AGR_NUM_PORTS;
 constexpr int NUM_PATHS = 2 * NUM_PORTS;
+constexpr int MAX_VLAN = AGR_MAX_VLAN;
 constexpr int LATENCY = 6;
 constexpr uint64_t CORE_PERIOD_FS = 2560000;
 
@@ -282,7 +286,8 @@ class Bench {
   std::vector<Failure> failures_;
   struct PcapJob {
     std::string in_file, out_file, path;
-    std::vector<int> allowed;  // per output frame: 0 same status, 1 FCS may go bad, 2 UDP may go bad
+    std::vector<int> allowed;  // per output frame: 0 same status, 1 FCS may go bad, 2 UDP may go bad,
+                               // 4 a UDP checksum must verify in and out
   };
   std::vector<PcapJob> pcap_jobs_;
 };

@@ -92,7 +92,8 @@ Parsed parse_frame(const std::vector<uint8_t>& bytes) {
   if (bytes.size() < 14) return parsed;
   size_t offset = 12;
   uint16_t type = get16(bytes, offset);
-  while ((type == 0x8100 || type == 0x88A8) && offset + 6 <= bytes.size()) {
+  for (int tags = 0; (type == 0x8100 || type == 0x88A8) && tags < MAX_VLAN && offset + 6 <= bytes.size();
+       ++tags) {
     offset += 4;
     type = get16(bytes, offset);
   }
@@ -197,9 +198,9 @@ void Bench::check_path(PathState& state) {
   for (size_t number = 0; number < state.segments.size(); ++number) {
     Segment& segment = state.segments[number];
     if (segment.in.empty()) continue;
-    const auto result = agr_model::run_path(
+    const auto result = agr_model::run_path_detail(
         state.ingress, segment.in,
-        [&](size_t index) { return sample(state, segment, index); });
+        [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN).result;
     if (result.out.size() != segment.in.size()) {
       fail(state.name + ": model returned " + std::to_string(result.out.size()) + " words for " +
            std::to_string(segment.in.size()));
@@ -418,6 +419,9 @@ void Bench::check_path(PathState& state) {
       if (!state.ingress && parsed.cls == 2 && parsed.origin_nonzero && op == 3) allow |= 2;
       // a cut originTimestamp cancels the insert after the checksum has taken it in
       if (!state.ingress && parsed.cls == 2 && op == 3 && (injected || in_control)) allow |= 2;
+      // tagged and UDP/IPv6 case frames carry a good UDP checksum, and an edit must keep it good
+      const bool checksum_kept = name.rfind("vlan_", 0) == 0 || name.rfind("udp6_", 0) == 0;
+      if (checksum_kept && !injected && !in_control) allow |= 4;
       pcap_in.push_back(in);
       pcap_out.push_back(out);
       allowed.push_back(allow);
@@ -534,6 +538,10 @@ void Bench::run_tshark() {
       if (!(job.allowed[k] & 2) && out.udp != in.udp) {
         problem += " UDP checksum status " + out.udp + " (input " + in.udp + ")";
       }
+      // status 1 is a verified checksum; an L2 frame has none
+      if ((job.allowed[k] & 4) && !in.udp.empty() && (in.udp != "1" || out.udp != "1")) {
+        problem += " UDP checksum not verified good (status in " + in.udp + ", out " + out.udp + ")";
+      }
       // a frame never gains a warning on its way through
       for (const auto& text : out.warnings) {
         if (out.warnings.count(text) > in.warnings.count(text)) {
@@ -595,9 +603,9 @@ void Bench::check_counters() {
           for (size_t w = begin; w < end; ++w) slice[w] = Word{};
         }
         // a frame that began before the slice is a tail without a start, which the model ignores
-        const auto result = agr_model::run_path(
+        const auto result = agr_model::run_path_detail(
             state.ingress, slice,
-            [&](size_t index) { return sample(state, segment, index + first); });
+            [&](size_t index) { return sample(state, segment, index + first); }, MAX_VLAN).result;
         const uint64_t counts[3] = {result.events.edited, result.events.skipped, result.events.errored};
         low += counts[read.kind];
       }

@@ -97,7 +97,7 @@ void drain(Bench& b) {
 // ----------------------------------------------------------------------------
 void test_apb_basic(Bench& b) {
   boot(b);
-  b.expect_read(REG_CONFIG, NUM_PORTS | (2u << 4) | (32u << 8), "CONFIG");
+  b.expect_read(REG_CONFIG, NUM_PORTS | (MAX_VLAN << 4) | (32u << 8), "CONFIG");
   bool err = false;
   b.read(0x0FC, &err);
   if (!err) b.fail("read of unmapped 0x0FC: expected PSLVERR");
@@ -259,7 +259,7 @@ void test_runts(Bench& b) {
   }
   b.quiesce();
 
-  // runts closer than ten words bring a third start into the line
+  // runts closer than ten words
   const auto events = frames_of({"l2_events"});
   for (int port = 0; port < NUM_PORTS; ++port) {
     for (int ingress = 0; ingress < 2; ++ingress) {
@@ -270,6 +270,98 @@ void test_runts(Bench& b) {
         b.send(ingress != 0, port, send);
       }
     }
+  }
+  drain(b);
+}
+
+// runts of 17 to 20 bytes followed by a start four words after theirs (displaced) or five
+void test_displaced(Bench& b) {
+  boot(b);
+  const auto runts = frames_of({"short_runts"});
+  const auto events = frames_of({"l2_events"});
+  const Settings phases[2][2] = {
+      {per_type(0x100, 0, {ADD, ADD, INSERT, ADD}), per_type(0x100, 0, {SUB, SUB, ADD, SUB})},
+      {make_settings(0x100, 0, PASS), make_settings(0x100, 0, PASS)},
+  };
+  for (const auto& phase : phases) {
+    commit_all(b, phase[0], phase[1]);
+    for (int port = 0; port < NUM_PORTS; ++port) {
+      for (int ingress = 0; ingress < 2; ++ingress) {
+        for (int k = 0; k < 20; ++k) {
+          Send runt;
+          runt.frame = runts[k % runts.size()];
+          runt.lane4 = 0;
+          b.send(ingress != 0, port, runt);
+          Send next;
+          next.frame = events[(k + port) % events.size()];
+          next.lane4 = (k / static_cast<int>(runts.size())) % 2 == 0 ? 1 : 0;
+          next.close = true;
+          b.send(ingress != 0, port, next);
+        }
+      }
+    }
+    drain(b);
+  }
+
+  // every runt of 18 to 20 bytes met a start four words after its own at least once
+  for (int index = 0; index < NUM_PATHS; ++index) {
+    const PathState& state = b.path(index >= NUM_PORTS, index % NUM_PORTS);
+    size_t close = 0;
+    for (const Segment& segment : state.segments) {
+      for (size_t k = 1; k < segment.starts.size(); ++k) {
+        const bool candidate = segment.starts[k - 1].name.rfind("runt", 0) == 0 &&
+                               segment.starts[k - 1].name.find("event") != std::string::npos &&
+                               segment.starts[k - 1].name != "runt17_l2_event";
+        if (candidate && segment.starts[k].index - segment.starts[k - 1].index == 4) close++;
+      }
+    }
+    if (close < 12) b.fail(state.name + ": only " + std::to_string(close) + " displaced candidate runts");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// VLAN tags and UDP/IPv6
+// ----------------------------------------------------------------------------
+void test_egress_vlan_add(Bench& b) {
+  egress_test(b, {"vlan_events"}, per_type(0x23456, 0x4321, {ADD, ADD, ADD, ADD}, 0b1010));
+}
+
+void test_egress_vlan_insert(Bench& b) {
+  egress_test(b, {"vlan_events"}, per_type(0x10203, -0x77, {INSERT, INSERT, INSERT, INSERT}, 0b0110));
+}
+
+void test_egress_udp6_add(Bench& b) {
+  egress_test(b, {"udp6_events"}, per_type(0x5678, 0x1F00, {ADD, ADD, ADD, ADD}, 0b1001));
+}
+
+void test_egress_udp6_insert(Bench& b) {
+  egress_test(b, {"udp6_events"}, per_type(0xABCDE, 0x3C, {INSERT, INSERT, INSERT, INSERT}, 0b0010));
+}
+
+// ingress asymmetry needs no time, subtract on Delay_Req gets the error character
+void test_ingress_tagged(Bench& b) {
+  boot(b);
+  // the asymmetry register is shared by both directions of a port
+  commit_all(b, make_settings(0, 0x3456, PASS), per_type(0x800, 0x3456, {PASS, SUB, PASS, INSERT}, 0b1101));
+  const auto frames = frames_of({"vlan_events", "udp6_events"});
+  for (int port = 0; port < NUM_PORTS; ++port) queue(b, true, port, frames, 1, port % 2 == 1);
+  drain(b);
+}
+
+// a build without VLAN support passes every tagged frame unchanged and uncounted
+void test_vlan0_tags(Bench& b) {
+  boot(b);
+  if (MAX_VLAN != 0) {
+    b.fail("vlan0_tags runs only on the MAX_VLAN = 0 build (make top-test-vlan0_tags)");
+    return;
+  }
+  b.expect_read(REG_CONFIG, NUM_PORTS | (32u << 8), "CONFIG of the MAX_VLAN = 0 build");
+  commit_all(b, per_type(0x1000, 0x10, {ADD, INSERT, ADD, INSERT}, 0b0001),
+             per_type(0x1000, 0x10, {SUB, PASS, PASS, PASS}, 0b0110));
+  const auto frames = frames_of({"vlan_events", "udp6_events", "l2_events", "udp4_events"});
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    queue(b, false, port, frames, 1, true);
+    queue(b, true, port, frames, 1, true);
   }
   drain(b);
 }
@@ -634,6 +726,13 @@ const std::map<std::string, Test>& registry() {
       {"non_ptp", {test_non_ptp, 1}},
       {"general_messages", {test_general_messages, 1}},
       {"runts", {test_runts, 1}},
+      {"displaced", {test_displaced, 1}},
+      {"egress_vlan_add", {test_egress_vlan_add, 1}},
+      {"egress_vlan_insert", {test_egress_vlan_insert, 1}},
+      {"egress_udp6_add", {test_egress_udp6_add, 1}},
+      {"egress_udp6_insert", {test_egress_udp6_insert, 1}},
+      {"ingress_tagged", {test_ingress_tagged, 1}},
+      {"vlan0_tags", {test_vlan0_tags, 1}},
       {"control_chars", {test_control_chars, 1}},
       {"start_lanes", {test_start_lanes, 1}},
       {"line_rate", {test_line_rate, 1}},

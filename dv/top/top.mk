@@ -12,9 +12,14 @@ TOP_SEED     ?=
 
 TOP_TESTS := apb_basic egress_l2_add egress_l2_insert egress_udp4_add \
              egress_udp4_insert egress_udp4_origin ipv4_options udp_checksums \
-             bad_fcs non_ptp general_messages runts control_chars start_lanes \
+             bad_fcs non_ptp general_messages runts displaced control_chars start_lanes \
              line_rate ingress_actions second_rollover phc_step reset_core \
-             reset_rx0 reset_rx1 reset_rx2 reset_rx3 random_1 random_2 random_3
+             reset_rx0 reset_rx1 reset_rx2 reset_rx3 random_1 random_2 random_3 \
+             egress_vlan_add egress_vlan_insert egress_udp6_add egress_udp6_insert \
+             ingress_tagged vlan0_tags
+
+# tests that run on the MAX_VLAN = 0 build
+TOP_VLAN0_TESTS := vlan0_tags
 
 # ----------------------------------------------------------------------------
 # Sources
@@ -25,10 +30,11 @@ TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h $(TOP_DIR)/model/*.h)
 TOP_RTL     := $(filter %.sv,$(shell cat $(TOP_RTL_LIST) 2>/dev/null))
 TOP_CFLAGS  := -std=c++17 -O2 -I$(abspath $(TOP_DIR)) -I$(abspath $(TOP_DIR)/model)
 
-TOP_OPTIONS := --cc --exe --build -j $(or $(NPROC),2) --assert -Wno-fatal -O2 \
-               --top-module agr_top -f $(TOP_RTL_LIST) \
-               -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS -lz -o Vagr_top \
+TOP_COMMON  := --cc --exe --build -j $(or $(NPROC),2) --assert -Wno-fatal -O2 \
+               --top-module agr_top -f $(TOP_RTL_LIST) -LDFLAGS -lz -o Vagr_top \
                $(abspath $(TOP_SOURCES))
+TOP_OPTIONS := $(TOP_COMMON) -CFLAGS "$(TOP_CFLAGS)"
+TOP_VLAN0   := $(TOP_COMMON) -GMAX_VLAN=0 -CFLAGS "$(TOP_CFLAGS) -DAGR_MAX_VLAN=0"
 
 # ----------------------------------------------------------------------------
 # Frames
@@ -52,11 +58,28 @@ $(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_
 	  > $(TOP_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/verilator.log; exit 1; }
 
-.PHONY: top-build top-build-verilator top-tests top-tests-verilator
+# the MAX_VLAN = 0 build, for the tests in TOP_VLAN0_TESTS
+$(TOP_BUILD)/sim-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+	@mkdir -p $(TOP_BUILD)/sim-vlan0
+	$(VERILATE) $(TOP_VLAN0) --Mdir $(TOP_BUILD)/sim-vlan0 > $(TOP_BUILD)/sim-vlan0.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/sim-vlan0.log; exit 1; }
+
+$(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+	@mkdir -p $(TOP_BUILD)/verilator-vlan0
+	$(VERILATOR) $(TOP_VLAN0) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator-vlan0 \
+	  > $(TOP_BUILD)/verilator-vlan0.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/verilator-vlan0.log; exit 1; }
+
+.PHONY: top-build top-build-verilator top-build-vlan0 top-build-verilator-vlan0 top-tests \
+        top-tests-verilator
 
 top-build: $(TOP_BUILD)/sim/Vagr_top $(TOP_CASES)/.done
 
 top-build-verilator: $(TOP_BUILD)/verilator/Vagr_top $(TOP_CASES)/.done
+
+top-build-vlan0: $(TOP_BUILD)/sim-vlan0/Vagr_top $(TOP_CASES)/.done
+
+top-build-verilator-vlan0: $(TOP_BUILD)/verilator-vlan0/Vagr_top $(TOP_CASES)/.done
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -68,6 +91,12 @@ top-test-%: top-build
 
 top-verilator-%: top-build-verilator
 	$(TOP_RUN) $(TOP_BUILD)/verilator/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-test-,$(TOP_VLAN0_TESTS)): top-test-%: top-build-vlan0
+	$(TOP_RUN) $(TOP_BUILD)/sim-vlan0/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-verilator-,$(TOP_VLAN0_TESTS)): top-verilator-%: top-build-verilator-vlan0
+	$(TOP_RUN) $(TOP_BUILD)/verilator-vlan0/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 top-tests: $(addprefix top-test-,$(TOP_TESTS))
 

@@ -11,7 +11,7 @@ import struct
 import zlib
 
 from scapy.layers.inet import IP, IPOption, TCP, UDP
-from scapy.layers.inet6 import IPv6
+from scapy.layers.inet6 import IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop, PadN
 from scapy.layers.l2 import ARP, Dot1Q, Ether
 from scapy.packet import Raw
 
@@ -59,6 +59,10 @@ PTP_MAC = "01:1b:19:00:00:00"
 HOST_MAC = "02:00:5e:10:00:01"
 PTP_IP4 = "224.0.1.129"
 HOST_IP4 = "192.0.2.17"
+PTP_IP6 = "ff0e::181"
+HOST_IP6 = "2001:db8::17"
+TPID_CTAG = 0x8100
+TPID_STAG = 0x88A8
 EVENT_PORT = 319
 GENERAL_PORT = 320
 
@@ -123,6 +127,38 @@ def udp4_frame(message,
         udp_start = 14 + 20 + len(options)
         frame = frame[:udp_start + 6] + struct.pack(">H", checksum) + frame[udp_start + 8:]
     return padded(frame)
+
+
+def tagged(dst, tpids, ether_type):
+    """Ethernet header with one 802.1Q or 802.1ad tag per TPID, outermost first."""
+    if not tpids:
+        return Ether(dst=dst, src=HOST_MAC, type=ether_type)
+    layers = Ether(dst=dst, src=HOST_MAC, type=tpids[0])
+    for index, tpid in enumerate(tpids):
+        inner = tpids[index + 1] if index + 1 < len(tpids) else ether_type
+        layers = layers / Dot1Q(vlan=100 + index, prio=index, type=inner)
+    return layers
+
+
+def ext_header(kind, size):
+    """Hop-by-hop or destination-options header of size bytes, padded by one PadN option."""
+    option = PadN(optdata=bytes(size - 4))
+    if kind == "hop":
+        return IPv6ExtHdrHopByHop(options=[option], autopad=0)
+    return IPv6ExtHdrDestOpt(options=[option], autopad=0)
+
+
+def udp6_frame(message, extra=0, hop=0, dest=0, tpids=(), port=EVENT_PORT):
+    """UDP/IPv6 frame. extra bytes follow the message, the last two being the trailer."""
+    filler = bytes((0x30 + k) & 0xFF for k in range(max(0, extra - 2)))
+    tail = (filler + b"\x12\x34")[-extra:] if extra else b""
+    packet = IPv6(src=HOST_IP6, dst=PTP_IP6, hlim=1)
+    if hop:
+        packet = packet / ext_header("hop", hop)
+    if dest:
+        packet = packet / ext_header("dest", dest)
+    packet = packet / UDP(sport=EVENT_PORT, dport=port) / Raw(message + tail)
+    return padded(bytes(tagged("33:33:00:00:01:81", list(tpids), 0x86DD) / packet))
 
 
 def ip_option_block(words):
@@ -192,6 +228,67 @@ def set_udp_checksums():
     return frames
 
 
+TAG_SETS = (
+    ("c", (TPID_CTAG,)),
+    ("s", (TPID_STAG,)),
+    ("sc", (TPID_STAG, TPID_CTAG)),
+    ("cc", (TPID_CTAG, TPID_CTAG)),
+    ("ss", (TPID_STAG, TPID_STAG)),
+)
+
+
+def set_vlan_events():
+    """L2 and UDP/IPv4 event messages behind one or two tags, and three tags."""
+    frames = []
+    for label, tpids in TAG_SETS:
+        for msg_type in EVENT_TYPES:
+            two_step = msg_type in (SYNC, PDELAY_RESP)
+            message = ptp_message(msg_type, seq_id=0xA00 + len(frames), two_step=two_step,
+                                  correction=0x0000_0102_0304_0000 * (len(frames) + 1))
+            l2 = bytes(tagged(PTP_MAC, list(tpids), 0x88F7) / Raw(message))
+            frames.append((f"vlan_{label}_l2_{TYPE_NAMES[msg_type]}", with_fcs(padded(l2))))
+            udp = bytes(tagged("01:00:5e:00:01:81", list(tpids), 0x0800) /
+                        IP(src=HOST_IP4, dst=PTP_IP4, ttl=1) /
+                        UDP(sport=EVENT_PORT, dport=EVENT_PORT) / Raw(message))
+            frames.append((f"vlan_{label}_udp4_{TYPE_NAMES[msg_type]}", with_fcs(padded(udp))))
+    # more tags than any build recognizes
+    sync = ptp_message(SYNC, seq_id=0xAFF)
+    three = [TPID_STAG, TPID_CTAG, TPID_CTAG]
+    frames.append(("vlan_ccc_l2_sync",
+                   with_fcs(padded(bytes(tagged(PTP_MAC, three, 0x88F7) / Raw(sync))))))
+    frames.append(("vlan_ccc_udp4_sync", with_fcs(padded(bytes(
+        tagged("01:00:5e:00:01:81", three, 0x0800) / IP(src=HOST_IP4, dst=PTP_IP4, ttl=1) /
+        UDP(sport=EVENT_PORT, dport=EVENT_PORT) / Raw(sync))))))
+    return frames
+
+
+def set_udp6_events():
+    """UDP/IPv6 event messages with and without extension headers and trailers."""
+    frames = []
+    layouts = (("", 0, 0), ("_hop", 8, 0), ("_dest", 0, 16), ("_hop_dest", 16, 8), ("_max", 64, 64))
+    # extra bytes after the message: 0 and 1 leave no trailer, 2 and 6 put it at an even offset
+    # from the UDP header, 3 and 7 at an odd one
+    for label, hop, dest in layouts:
+        for extra in (0, 1, 2, 3, 6, 7):
+            for msg_type in (SYNC, PDELAY_RESP):
+                if label == "_max" and msg_type != SYNC:
+                    continue
+                message = ptp_message(msg_type, seq_id=0xB00 + len(frames), two_step=True,
+                                      correction=0x0000_00AB_CDEF_0000 + len(frames))
+                name = f"udp6{label}_x{extra}_{TYPE_NAMES[msg_type]}"
+                frames.append((name, with_fcs(udp6_frame(message, extra, hop, dest))))
+    for label, tpids in TAG_SETS[:3]:
+        for extra in (0, 2, 3):
+            message = ptp_message(DELAY_REQ, seq_id=0xB80 + len(frames), correction=-0x20_0000)
+            frames.append((f"udp6_vlan_{label}_x{extra}_delay_req",
+                           with_fcs(udp6_frame(message, extra, 8, 0, tpids))))
+    # an extension header longer than 64 bytes, and the general port: not candidates
+    sync = ptp_message(SYNC, seq_id=0xBFF)
+    frames.append(("udp6_hop72_sync", with_fcs(udp6_frame(sync, 2, 72, 0))))
+    frames.append(("udp6_port320_sync", with_fcs(udp6_frame(sync, 2, 0, 0, port=GENERAL_PORT))))
+    return frames
+
+
 def set_non_ptp():
     frames = []
     frames.append(("arp", with_fcs(padded(bytes(
@@ -238,6 +335,27 @@ def set_runts():
     return frames
 
 
+def set_short_runts():
+    """L2 runts of 17 to 20 bytes, FCS included. The FCS of a runt of 18 or 19 bytes overlaps the
+    PTP header, so a free source address byte is searched until messageType and versionPTP fit."""
+    frames = []
+    sync = ptp_message(SYNC, seq_id=0xC00)
+    for length, msg_type in ((17, SYNC), (18, SYNC), (19, DELAY_REQ), (20, SYNC), (20, FOLLOW_UP)):
+        body = length - 4
+        for free in range(0x10000):
+            head = bytes(Ether(dst=PTP_MAC, src=f"02:00:5e:10:{free >> 8:02x}:{free & 0xFF:02x}",
+                               type=0x88F7))
+            message = bytes([msg_type]) + sync[1:]
+            frame = with_fcs((head + message)[:body])
+            if length < 18 or ((frame[14] & 0x0F) == msg_type and (frame[15] & 0x0F) == 2):
+                break
+        else:
+            raise RuntimeError(f"no source address gives a {length}-byte candidate")
+        kind = "general" if msg_type == FOLLOW_UP else "event"
+        frames.append((f"runt{length}_l2_{kind}", frame))
+    return frames
+
+
 def set_line_rate():
     """64-byte event frames."""
     frames = []
@@ -272,6 +390,9 @@ SETS = {
     "runts": set_runts,
     "line_rate": set_line_rate,
     "bad_fcs": set_bad_fcs,
+    "short_runts": set_short_runts,
+    "vlan_events": set_vlan_events,
+    "udp6_events": set_udp6_events,
 }
 
 

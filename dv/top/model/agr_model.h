@@ -43,7 +43,8 @@ struct FrameInfo {
   int cls = 0;                 // 0 none, 1 L2, 2 UDP/IPv4, 3 UDP/IPv6
   int msg_type = 0;
   bool malformed = false;
-  bool third_start = false;
+  bool displaced = false;      // a start entered within four words of this frame's start
+  bool cut_by_start = false;   // ended by a new start instead of a terminate
   int count = 0;               // 0 none, 1 edited, 2 skipped, 3 errored
   bool origin_nonzero = false;
   bool error_char = false;     // last FCS byte replaced by an error character

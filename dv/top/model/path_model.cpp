@@ -45,7 +45,7 @@ constexpr long FCS_BYTES = 4;
 constexpr long FIELD_GUARD_BYTES = 4;
 constexpr long LOFF_MAX = 2047;
 constexpr long EDIT_LEAD_WORDS = 5;
-constexpr long DESC_HOLD_WORDS = 5;
+constexpr size_t DISPLACE_WORDS = 4;
 
 constexpr uint64_t NSEC_PER_SEC = 1000000000ull;
 constexpr uint64_t SEC_MASK = (1ull << 48) - 1;
@@ -313,18 +313,14 @@ void word_terms(const std::vector<uint8_t>& bytes, long at, int count, bool inve
 }
 
 void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, const Sample& sample,
-                    bool third_start, Edit* edit) {
+                    Edit* edit) {
   const long n = frame.length;
   auto refuse = [&](bool error_char) {
     edit->count = COUNT_ERRORED;
     edit->error_char = ingress && error_char;
   };
 
-  // Refusals that do not depend on the action
-  if (third_start) {
-    refuse(true);
-    return;
-  }
+  // Refusal that does not depend on the action
   if (!sample.settings_valid) {
     if (ingress) refuse(true);
     return;
@@ -336,6 +332,7 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
   int op = action.op & 3;
   if (ingress && op == OP_INSERT) op = OP_PASS;
   const bool sub_add = (op == OP_SUB || op == OP_ADD);
+  const bool needs_time = sub_add || action.enqueue;
   const bool corr_planned = sub_add || action.asym;
   const bool insert_planned = !ingress && op == OP_INSERT;
 
@@ -352,13 +349,14 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
     }
   }
 
-  // Frame-level refusals, ahead of the skip reasons
+  // Frame-level refusals, ahead of the skip reasons. Without the ingress time an action that needs it
+  // writes nothing, the asymmetry included.
   const long last_needed = MIN_EDIT_FRAME - 1;
   bool long_enough = frame.present(last_needed) && !frame.control(last_needed);
   if (!fields.empty()) {
     long_enough = long_enough && frame.word(last_needed) <= frame.word(fields.front().first) + EDIT_LEAD_WORDS;
   }
-  if (desc.malformed || !long_enough || (ingress && sub_add && !sample.time_valid)) {
+  if (desc.malformed || !long_enough || (ingress && needs_time && !sample.time_valid)) {
     refuse(sub_add);
     return;
   }
@@ -493,8 +491,10 @@ PathDetail run_path_detail(bool ingress, const std::vector<Word>& in,
     frame.extent = extent;
     frame.length = std::max<long>(0, extent.end_loff - (extent.lane4 ? 4 : 0));
 
-    // A start is a third start while the frame two starts back still needs its descriptor
-    const bool third_start = index >= 2 && extents[index - 2].last_word + DESC_HOLD_WORDS >= extent.start;
+    // A start within four words of this frame's start takes its descriptor
+    const bool next_start = index + 1 < extents.size();
+    const bool displaced = next_start && extents[index + 1].start - extent.start <= DISPLACE_WORDS;
+    const bool cut_by_start = next_start && !extent.terminated;
 
     const Sample taken = sample(extent.start);
     const Desc desc = parse(frame, max_vlan);
@@ -508,11 +508,16 @@ PathDetail run_path_detail(bool ingress, const std::vector<Word>& in,
     }
     const std::vector<uint8_t> old_data = edit.data;
 
-    if (desc.cls != CLS_NONE) {
-      edit_candidate(ingress, frame, desc, taken, third_start, &edit);
-    } else if (third_start) {
+    // A displaced candidate is errored whatever its action. A frame cut by a start keeps its edits, and
+    // any non-zero action makes it errored.
+    if (desc.cls != CLS_NONE && displaced) {
       edit.count = COUNT_ERRORED;
       edit.error_char = ingress;
+    } else if (desc.cls != CLS_NONE) {
+      edit_candidate(ingress, frame, desc, taken, &edit);
+      const Action& action = taken.settings.actions[desc.msg_type];
+      const bool active = action.enqueue || action.op != OP_PASS || action.asym;
+      if (cut_by_start && active) edit.count = COUNT_ERRORED;
     }
 
     // FCS: old FCS xor crc(old bytes) xor crc(new bytes), control lanes left alone
@@ -558,7 +563,8 @@ PathDetail run_path_detail(bool ingress, const std::vector<Word>& in,
     info.cls = desc.cls;
     info.msg_type = desc.msg_type;
     info.malformed = desc.malformed;
-    info.third_start = third_start;
+    info.displaced = displaced;
+    info.cut_by_start = cut_by_start;
     info.count = edit.count;
     info.origin_nonzero = edit.origin_nonzero;
     info.error_char = error_char;

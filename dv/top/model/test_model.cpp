@@ -793,34 +793,6 @@ static void test_control_in_flags() {
   check(fcs_good(seen.data) && count_of(d) == 1, "one-step insert edited");
 }
 
-static void test_third_start() {
-  const Bytes small = {1, 2, 3, 4, 5, 6, 7, 8};
-  Placed p;
-  idles(p, LEAD);
-  place(p, small, false);
-  place(p, small, false);
-  place(p, small, false);
-  idles(p, 2);
-  place(p, small, false);
-  idles(p, 8);
-  Sample s = egress_sample();
-  PathDetail d = agr_model::run_path_detail(false, p.words, [&](size_t) { return s; });
-  check_eq(d.frames.size(), size_t{4}, "third start frames");
-  check(!d.frames[0].third_start && !d.frames[1].third_start, "first two starts");
-  check(d.frames[2].third_start, "third start found");
-  check(!d.frames[3].third_start, "start after a gap");
-  check_eq(d.result.events.errored, uint64_t{1}, "egress third start errored");
-  for (size_t i = 0; i < p.words.size(); ++i) {
-    check_eq(d.result.out[i].data, p.words[i].data, "egress third start passes");
-  }
-
-  d = agr_model::run_path_detail(true, p.words, [&](size_t) { return s; });
-  check_eq(d.result.events.errored, uint64_t{1}, "ingress third start errored");
-  const Word& w = d.result.out[p.starts[2] + 1];
-  check_eq(w.ctrl, uint8_t{0x80}, "ingress third start error control");
-  check_eq(w.data, 0xFE07060504030201ull, "ingress third start error data");
-}
-
 static void test_ingress_rules() {
   Ptp m;
   m.type = 0;
@@ -895,7 +867,7 @@ static void test_vlan() {
 
 
 // ============================================================================
-// Settled rules: candidates, IPv4 reads, unwritten fields, IPv6 skip, third start
+// Settled rules: candidates, IPv4 reads, unwritten fields, IPv6 skip
 // ============================================================================
 static PathDetail run_marked(bool ingress, const Bytes& f, bool lane4, const std::vector<size_t>& marks,
                              const Sample& s, Seen* seen) {
@@ -1148,49 +1120,242 @@ static void test_ipv6_no_trailer_ingress() {
   check(seen.data == f && !seen.control[last] && count_of(d) == 2, "ipv6 no trailer egress add");
 }
 
-// Third start: the frame two starts back ended at cycle c-5 or later
-static void test_third_start_window() {
-  const Bytes small = {1, 2, 3, 4, 5, 6, 7, 8};
+// ============================================================================
+// Displaced frames, frames cut by a start, ingress time and settings
+// ============================================================================
+static Sample timed_sample(uint64_t corr) {
   Sample s = egress_sample();
-  for (int gap = 0; gap <= 2; ++gap) {
-    Placed p;
-    idles(p, LEAD);
-    place(p, small, false);
-    place(p, small, false);
-    idles(p, gap);
-    place(p, small, false);
-    idles(p, 8);
-    // first frame's terminate word is LEAD + 2, third start at LEAD + 6 + gap
-    PathDetail d = agr_model::run_path_detail(true, p.words, [&](size_t) { return s; });
-    const bool third = gap <= 1;
-    check_eq(d.frames.size(), size_t{3}, "window frames");
-    check_eq(uint64_t{d.frames[2].third_start}, uint64_t{third}, "third start gap " + std::to_string(gap));
-    check_eq(d.result.events.errored, uint64_t{third}, "window errored gap " + std::to_string(gap));
-    const Word& w = d.result.out[p.starts[2] + 1];
-    check_eq(w.ctrl, static_cast<uint8_t>(third ? 0x80 : 0x00), "window error control gap " + std::to_string(gap));
+  s.corr = corr;
+  return s;
+}
+
+static uint64_t total(const PathDetail& d) {
+  return d.result.events.edited + d.result.events.skipped + d.result.events.errored;
+}
+
+// A start within four words of an earlier start displaces the earlier frame
+static void test_displaced() {
+  Ptp m;
+  const Bytes big = l2_frame(m);
+  const Bytes head18(big.begin(), big.begin() + 18);
+  const Bytes head20(big.begin(), big.begin() + 20);
+  const Bytes head17(big.begin(), big.begin() + 17);
+
+  for (int ingress = 0; ingress < 2; ++ingress) {
+    for (int op : {0, 2}) {
+      const std::string tag = std::string(ingress ? "ingress" : "egress") + " op " + std::to_string(op);
+      Sample s = timed_sample(0x42);
+      s.settings.actions[0] = Action{false, ingress && op ? 1 : op, false};
+      const uint64_t corr_new = op == 0 ? 0x10000 : ingress ? 0x10000 - 0x42 : 0x10000 + 0x42;
+
+      // 18-byte candidate ending in word S+3, next start in lane 0 of word S+4
+      Placed p;
+      idles(p, LEAD);
+      place(p, head18, false);
+      place(p, big, false);
+      idles(p, 12);
+      PathDetail d = agr_model::run_path_detail(ingress, p.words, [&](size_t) { return s; });
+      check_eq(p.starts[1] - p.starts[0], size_t{4}, tag + " displaced distance");
+      check(d.frames.size() == 2 && d.frames[0].displaced && !d.frames[1].displaced, tag + " displaced flag");
+      check_eq(d.result.events.errored, uint64_t{1}, tag + " displaced errored");
+      check_eq(d.result.events.edited, uint64_t{op != 0}, tag + " new frame edited");
+      const Word& w = d.result.out[p.starts[0] + 3];
+      check_eq(p.words[p.starts[0] + 3].data, 0x0707070707FD2C00ull, tag + " displaced input word");
+      check_eq(w.data, ingress ? 0x0707070707FDFE00ull : 0x0707070707FD2C00ull, tag + " displaced data");
+      check_eq(w.ctrl, ingress ? uint8_t{0xFE} : uint8_t{0xFC}, tag + " displaced control");
+      for (size_t i = 0; i < p.starts[1]; ++i) {
+        if (i != p.starts[0] + 3) check_eq(d.result.out[i].data, p.words[i].data, tag + " displaced body");
+      }
+      const Seen next = extract(d.result.out, p.starts[1], false, big.size());
+      check_eq(get_n(next.data, 22, 8), corr_new, tag + " new frame correction");
+      check(fcs_good(next.data), tag + " new frame fcs");
+
+      // 20-byte candidate, next start in lane 4 of word S+4
+      p = Placed{};
+      idles(p, LEAD);
+      place(p, head20, false);
+      place(p, big, true);
+      idles(p, 12);
+      d = agr_model::run_path_detail(ingress, p.words, [&](size_t) { return s; });
+      check_eq(p.starts[1] - p.starts[0], size_t{4}, tag + " lane 4 distance");
+      check_eq(d.result.events.errored, uint64_t{1}, tag + " lane 4 displaced errored");
+      const Word& v = d.result.out[p.starts[0] + 3];
+      check_eq(p.words[p.starts[0] + 3].data, 0x070707FD00182C00ull, tag + " lane 4 input word");
+      check_eq(v.data, ingress ? 0x070707FDFE182C00ull : 0x070707FD00182C00ull, tag + " lane 4 data");
+      check_eq(v.ctrl, ingress ? uint8_t{0xF8} : uint8_t{0xF0}, tag + " lane 4 control");
+
+      // One idle word more: five words apart, not displaced, a runt counted only for a non-zero action
+      p = Placed{};
+      idles(p, LEAD);
+      place(p, head18, false);
+      idles(p, 1);
+      place(p, big, false);
+      idles(p, 12);
+      d = agr_model::run_path_detail(ingress, p.words, [&](size_t) { return s; });
+      check(!d.frames[0].displaced, tag + " five words not displaced");
+      check_eq(d.result.events.errored, uint64_t{op != 0}, tag + " five words errored");
+      check_eq(d.result.out[p.starts[0] + 3].ctrl, ingress && op ? uint8_t{0xFE} : uint8_t{0xFC},
+               tag + " five words control");
+
+      // 17 bytes end before H+3: not a candidate, so a displaced frame is neither counted nor marked
+      p = Placed{};
+      idles(p, LEAD);
+      place(p, head17, false);
+      place(p, big, false);
+      idles(p, 12);
+      d = agr_model::run_path_detail(ingress, p.words, [&](size_t) { return s; });
+      check(d.frames[0].displaced && d.frames[0].cls == 0, tag + " short displaced layout");
+      check_eq(d.result.events.errored, uint64_t{0}, tag + " short displaced not counted");
+      check_eq(total(d), uint64_t{op != 0}, tag + " short displaced total");
+      for (size_t i = 0; i < p.starts[1]; ++i) {
+        check(d.result.out[i].data == p.words[i].data && d.result.out[i].ctrl == p.words[i].ctrl,
+              tag + " short displaced passes");
+      }
+
+      // Start in word S+3 cuts the frame at byte 16, before H+3 has entered
+      p = Placed{};
+      idles(p, LEAD);
+      const std::vector<Word> head = agr_model::frame_to_words(big, false);
+      p.starts.push_back(p.words.size());
+      p.words.insert(p.words.end(), head.begin(), head.begin() + 3);
+      place(p, big, false);
+      idles(p, 12);
+      d = agr_model::run_path_detail(ingress, p.words, [&](size_t) { return s; });
+      check(d.frames[0].displaced && !d.frames[0].terminated && d.frames[0].cls == 0, tag + " early cut layout");
+      check_eq(d.result.events.errored, uint64_t{0}, tag + " early cut not counted");
+    }
   }
 
-  // A frame cut by a lane-4 start ends in the word before that start
-  for (int gap = 0; gap <= 1; ++gap) {
+  // Settings invalid or queue only: a displaced candidate is errored all the same
+  Sample s = timed_sample(0);
+  s.settings_valid = false;
+  Placed p;
+  idles(p, LEAD);
+  place(p, head18, false);
+  place(p, head18, false);
+  idles(p, 12);
+  PathDetail d = agr_model::run_path_detail(true, p.words, [&](size_t) { return s; });
+  check_eq(d.result.events.errored, uint64_t{2}, "displaced with invalid settings");
+  check_eq(d.result.out[p.starts[0] + 3].ctrl, uint8_t{0xFE}, "displaced with invalid settings control");
+}
+
+// A frame ended by a start keeps its edits without an FCS update
+static void test_cut_by_start() {
+  Ptp m;
+  const Bytes big = l2_frame(m, {}, 86);
+  check_eq(big.size(), size_t{90}, "cut frame size");
+  const std::vector<Word> words = agr_model::frame_to_words(big, false);
+  const Bytes follow = l2_frame(m);
+
+  struct Case {
+    bool ingress;
+    Action action;
+    uint64_t corr;
+    int count;
+  };
+  const Case cases[] = {
+      {false, Action{false, 2, false}, 0x10000 + 0x33, 3},  // add written, errored
+      {false, Action{false, 0, false}, 0x10000, 0},         // zero action not counted
+      {false, Action{true, 0, false}, 0x10000, 3},          // queue only errored
+      {true, Action{false, 1, false}, 0x10000 - 0x33, 3},   // subtract written, no error character
+      {true, Action{false, 3, false}, 0x10000, 3},          // insert decoded as pass, errored
+  };
+  for (const Case& c : cases) {
+    const std::string tag = std::string("cut by start ") + (c.ingress ? "ingress" : "egress") + " op " +
+                            std::to_string(c.action.op) + " queue " + std::to_string(c.action.enqueue);
     Placed p;
     idles(p, LEAD);
-    std::vector<Word> cut = agr_model::frame_to_words(small, false);
-    p.words.push_back(cut[0]);
-    p.words.push_back(cut[1]);
-    std::vector<Word> second = agr_model::frame_to_words(small, true);
-    second[0].data = (second[0].data & 0xFFFFFFFF00000000ull) | 0x0D0C0B0Aull;
-    second[0].ctrl &= 0xF0;
-    p.words.insert(p.words.end(), second.begin(), second.end());
-    idles(p, 1 + gap);
-    place(p, small, false);
-    idles(p, 8);
-    // cut frame's last word is LEAD + 1, third start at LEAD + 6 + gap
-    PathDetail d = agr_model::run_path_detail(false, p.words, [&](size_t) { return s; });
-    check_eq(d.frames.size(), size_t{3}, "lane 4 cut frames");
-    check(!d.frames[0].terminated && d.frames[1].lane4, "lane 4 cut layout");
-    check_eq(uint64_t{d.frames[2].third_start}, uint64_t{gap == 0}, "lane 4 cut third start gap " +
-             std::to_string(gap));
+    p.starts.push_back(p.words.size());
+    p.words.insert(p.words.end(), words.begin(), words.begin() + 10);  // bytes 0 to 71
+    place(p, follow, false);
+    idles(p, 12);
+    Sample s = timed_sample(0x33);
+    s.settings.actions[0] = c.action;
+    s.settings.actions[1] = Action{};
+    PathDetail d = agr_model::run_path_detail(c.ingress, p.words, [&](size_t index) {
+      Sample t = s;
+      if (index != p.starts[0]) t.settings.actions[0] = Action{};
+      return t;
+    });
+    check(d.frames.size() == 2 && d.frames[0].cut_by_start && !d.frames[0].displaced, tag + " layout");
+    check_eq(d.frames[0].length, size_t{72}, tag + " length");
+    const Seen seen = extract(d.result.out, p.starts[0], false, 72);
+    check_eq(get_n(seen.data, 22, 8), c.corr, tag + " correction");
+    for (size_t b = 0; b < 72; ++b) {
+      if (b < 22 || b >= 30) check_eq(seen.data[b], big[b], tag + " other bytes");
+      check(!seen.control[b], tag + " no control character");
+    }
+    check_eq(count_of(d), static_cast<uint64_t>(c.count), tag + " count");
+    check_eq(total(d), uint64_t{c.count != 0}, tag + " total");
   }
+}
+
+// Ingress without time: subtract, add and QUEUE write nothing and are errored
+static void test_time_invalid() {
+  Ptp m;
+  const Bytes f = l2_frame(m);
+  Sample s = timed_sample(0x777);
+  s.time_valid = false;
+  s.settings.asym = 0x20;
+  Seen seen;
+  struct Case {
+    Action action;
+    bool error_char;
+  };
+  const Case cases[] = {
+      {Action{true, 0, false}, false}, {Action{true, 0, true}, false}, {Action{false, 1, true}, true},
+      {Action{false, 2, false}, true}, {Action{true, 3, false}, false}, {Action{true, 3, true}, false},
+  };
+  for (const Case& c : cases) {
+    const std::string tag = "time invalid queue " + std::to_string(c.action.enqueue) + " op " +
+                            std::to_string(c.action.op) + " asym " + std::to_string(c.action.asym);
+    s.settings.actions[0] = c.action;
+    PathDetail d = run_one(true, f, false, s, &seen);
+    for (size_t b = 0; b + 1 < f.size(); ++b) check_eq(seen.data[b], f[b], tag + " body");
+    check_eq(seen.data[63], c.error_char ? uint8_t{0xFE} : f[63], tag + " last byte");
+    check(seen.control[63] == c.error_char && d.frames[0].error_char == c.error_char, tag + " error character");
+    check(count_of(d) == 3 && total(d) == 1, tag + " errored");
+  }
+
+  // Insert decoded as pass needs no time
+  s.settings.actions[0] = Action{false, 3, false};
+  PathDetail d = run_one(true, f, false, s, &seen);
+  check(seen.data == f && count_of(d) == 2, "time invalid insert skipped");
+
+  // UDP/IPv6 without a trailer: the missing time comes first in the counting order
+  Bytes g = ipv6_frame(ptp_message(m), false, false, 0);
+  append_fcs(g);
+  s.settings.actions[0] = Action{true, 0, false};
+  d = run_one(true, g, false, s, &seen);
+  check(seen.data == g && count_of(d) == 3, "time invalid ipv6 without trailer queue errored");
+}
+
+// Ingress settings invalid: every candidate is errored with the error character
+static void test_settings_invalid() {
+  Ptp m;
+  Sample s = timed_sample(0x10);
+  s.settings_valid = false;
+  Seen seen;
+
+  Bytes g = ipv6_frame(ptp_message(m), true, true, 0);
+  append_fcs(g);
+  PathDetail d = run_one(true, g, true, s, &seen);
+  const size_t last = g.size() - 1;
+  check(seen.control[last] && seen.data[last] == 0xFE && count_of(d) == 3, "invalid settings ipv6");
+
+  const Bytes runt = l2_frame(m, {}, 56);
+  d = run_one(true, runt, false, s, &seen);
+  check(seen.control[61] && seen.data[61] == 0xFE && count_of(d) == 3, "invalid settings runt");
+
+  const Bytes four = ipv4_ptp(m, 7, false, {0x88A8});
+  d = run_one(true, four, false, s, &seen);
+  check(seen.control[four.size() - 1] && count_of(d) == 3, "invalid settings tagged ipv4");
+
+  Ptp follow;
+  follow.type = 8;
+  const Bytes general = l2_frame(follow);
+  d = run_one(true, general, false, s, &seen);
+  check(seen.data == general && !seen.control[63] && count_of(d) == 0, "invalid settings general message");
 }
 
 // Slew at load and step edges, and writes to read-only registers
@@ -1403,14 +1568,16 @@ int main() {
   test_control_in_field();
   test_field_guard();
   test_control_in_flags();
-  test_third_start();
   test_ingress_rules();
   test_vlan();
   test_candidate_header();
   test_ipv4_reads();
   test_unwritten_field();
   test_ipv6_no_trailer_ingress();
-  test_third_start_window();
+  test_displaced();
+  test_cut_by_start();
+  test_time_invalid();
+  test_settings_invalid();
   test_phc();
   test_phc_slew_edges();
   if (failures != 0) {
