@@ -21,6 +21,11 @@ module agr_phc
   // ==========================================================================
   localparam int RES_HIDDEN_W = 16;
   localparam int RES_W = CORR_W + RES_HIDDEN_W;
+  localparam int RES_LOW_W = $bits(incr_t);
+  localparam int RES_HIGH_W = RES_W - RES_LOW_W;
+  localparam int RES_GROUP_W = 8;
+  localparam int RES_GROUPS = (RES_HIGH_W + RES_GROUP_W - 1) / RES_GROUP_W;
+  localparam int RES_PAD_W = RES_GROUPS * RES_GROUP_W;
   localparam int SUM_W = 64;
   localparam int SLEW_TOTAL_W = 32;
   localparam int SLEW_RATE_W = 31;
@@ -81,6 +86,7 @@ module agr_phc
   // ==========================================================================
   tod_t tod_r, tod_nxt;
   logic [RES_W-1:0] res_r, res_nxt;
+  logic [RES_GROUPS-1:1] res_ones_r, res_ones_nxt;
   incr_t incr_r, incr_nxt;
   frac_t incr_stage_r, incr_stage_nxt;
 
@@ -399,7 +405,46 @@ module agr_phc
     return value ^ (value >> 1);
   endfunction
 
-  assign res_nxt = res_r + RES_W'(incr_r);
+  // The low part takes the increment and the high part only its carry. A flag
+  // for each high group holds that the high bits below it are all ones. The
+  // flags are prepared a cycle ahead, so only an AND and one group increment
+  // sit behind the carry.
+  logic [RES_LOW_W:0] res_low_sum;
+  logic res_carry;
+  logic [RES_PAD_W-1:0] res_high;
+  logic [RES_PAD_W-1:0] res_high_nxt;
+  logic [RES_GROUPS-1:0] group_carry;
+  logic [RES_GROUPS-1:1] below_near;
+  logic [RES_PAD_W-1:0] below_mask;
+
+  assign res_low_sum = {1'b0, res_r[RES_LOW_W-1:0]} + {1'b0, incr_r};
+  assign res_carry = res_low_sum[RES_LOW_W];
+  assign res_high = RES_PAD_W'(res_r[RES_W-1:RES_LOW_W]);
+
+  // group increments
+  always_comb begin
+    group_carry[0] = res_carry;
+    for (int group = 1; group < RES_GROUPS; group++) begin
+      group_carry[group] = res_carry & res_ones_r[group];
+    end
+    for (int group = 0; group < RES_GROUPS; group++) begin
+      res_high_nxt[group*RES_GROUP_W+:RES_GROUP_W] =
+          res_high[group*RES_GROUP_W+:RES_GROUP_W] + RES_GROUP_W'(group_carry[group]);
+    end
+  end
+
+  // With a carry the bits below a group turn all ones only from all ones but
+  // bit zero, so the next flags need the carry only at a final select.
+  always_comb begin
+    below_mask = '0;
+    for (int group = 1; group < RES_GROUPS; group++) begin
+      below_mask = (RES_PAD_W'(1) << (group * RES_GROUP_W)) - 1'b1;
+      below_near[group] = (res_high & below_mask) == (below_mask ^ RES_PAD_W'(1));
+      res_ones_nxt[group] = res_carry ? below_near[group] : res_ones_r[group];
+    end
+  end
+
+  assign res_nxt = RES_W'({res_high_nxt, res_low_sum[RES_LOW_W-1:0]});
   assign res_gray_nxt = to_gray(res_nxt[GRAY_LSB+:GRAY_W]);
 
   // ==========================================================================
@@ -409,6 +454,7 @@ module agr_phc
     if (!i_rst_n) begin
       tod_r         <= '0;
       res_r         <= '0;
+      res_ones_r    <= '0;
       incr_r        <= INCR_NOMINAL;
       incr_stage_r  <= INCR_NOMINAL.frac;
       shadow_sec_r  <= '0;
@@ -429,6 +475,7 @@ module agr_phc
     end else begin
       tod_r         <= tod_nxt;
       res_r         <= res_nxt;
+      res_ones_r    <= res_ones_nxt;
       incr_r        <= incr_nxt;
       incr_stage_r  <= incr_stage_nxt;
       shadow_sec_r  <= shadow_sec_nxt;
@@ -494,6 +541,19 @@ module agr_phc
   assert property (wrap_down |-> &sum_keep[SUM_W-1:FRAC_W+BORROW_W]);
 
   // residence counter
+  logic [RES_GROUPS-1:1] res_ones_check;
+
+  always_comb begin
+    for (int group = 1; group < RES_GROUPS; group++) begin
+      res_ones_check[group] = 1'b1;
+      for (int position = 0; position < group * RES_GROUP_W; position++) begin
+        res_ones_check[group] &= res_r[RES_LOW_W+position];
+      end
+    end
+  end
+
+  a_res_ones :
+  assert property (res_ones_r == res_ones_check);
   a_res_gray_step :
   assert property (past_valid_r |-> res_gray_single);
   a_res_gray_value :

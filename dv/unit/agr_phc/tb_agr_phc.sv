@@ -9,6 +9,7 @@ module tb_agr_phc;
   // ==========================================================================
   localparam int CLOCK_HALF = 5;
   localparam int RANDOM_CYCLES = 60000;
+  localparam int RES_FLAG_GROUPS = 5;
 
   localparam logic [11:0] A_CMD = 12'h100;
   localparam logic [11:0] A_STATUS = 12'h104;
@@ -120,6 +121,7 @@ module tb_agr_phc;
   int n_refuse_shadow_pending;
   int n_refuse_nsec;
   int n_refuse_unmapped;
+  int n_res_top_carry;
 
   function automatic logic [47:0] m_sec();
     return 48'((m_time >> 32) / NS_PER_S);
@@ -280,6 +282,7 @@ module tb_agr_phc;
     m_time = next_time;
     m_remaining = m_remaining - amount;
     m_res = m_res + m_incr() [79:0];
+    if (m_res[79:74] != res_before[79:74]) n_res_top_carry++;
 
     // coverage of second changes
     if (!fire) begin
@@ -740,6 +743,56 @@ module tb_agr_phc;
     set_incr(2'd2, 32'h8F5C_28F6);
   endtask
 
+  // Carries into the upper residence bits take some 2^40 cycles from reset,
+  // so the counter is preset by force over a reset edge, which also keeps the
+  // Gray checks quiet. The design's all-ones flags of its 8-bit groups above
+  // bit 34 and its Gray register are preset with it.
+  logic [79:0] preset_res;
+  logic [RES_FLAG_GROUPS-1:0] preset_ones;
+  logic [11:0] preset_gray;
+
+  task automatic preset_residence(input logic [79:0] value);
+    if ($bits(dut.res_ones_r) != RES_FLAG_GROUPS) fail("residence flag count differs");
+    for (int group = 1; group <= RES_FLAG_GROUPS; group++) begin
+      preset_ones[group-1] = 1'b1;
+      for (int position = 0; position < group * 8; position++) begin
+        preset_ones[group-1] &= value[34+position];
+      end
+    end
+    preset_res = value;
+    preset_gray = gray_of(value[45:34]);
+    rst_n = 1'b0;
+    req = '0;
+    force dut.res_r = preset_res;
+    force dut.res_ones_r = preset_ones;
+    force dut.res_gray_r = preset_gray;
+    @(posedge clk);
+    #1;
+    release dut.res_r;
+    release dut.res_ones_r;
+    release dut.res_gray_r;
+    rst_n = 1'b1;
+    m_reset();
+    m_res = value;
+    check_outputs();
+  endtask
+
+  task automatic test_residence_carries();
+    logic [45:0] high;
+    for (int group = 1; group <= 6; group++) begin
+      high = (group == 6) ? '1 : (46'd1 << (group * 8)) - 46'd1;
+      for (int below = 0; below < 3; below++) begin
+        preset_residence({high - 46'(below), 34'h3_FFFF_FFF0 - 34'(rnd(64))});
+        set_incr(2'd3, 32'hFFFF_FFFF);
+        idle(6);
+      end
+    end
+    for (int index = 0; index < 20; index++) begin
+      preset_residence({16'(rnd64()), rnd64()});
+      idle(4);
+    end
+  endtask
+
   task automatic test_reset_in_traffic();
     set_incr(2'd3, 32'h1);
     write_ok(A_SLEW_RATE, 32'h100);
@@ -856,6 +909,7 @@ module tb_agr_phc;
     n_refuse_shadow_pending = 0;
     n_refuse_nsec = 0;
     n_refuse_unmapped = 0;
+    n_res_top_carry = 0;
 
     apply_reset(5);
     phase = "reset_values";
@@ -876,6 +930,8 @@ module tb_agr_phc;
     test_refusals();
     phase = "largest_increment";
     test_largest_increment();
+    phase = "residence_carries";
+    test_residence_carries();
     phase = "reset_in_traffic";
     test_reset_in_traffic();
     phase = "random";
@@ -897,6 +953,7 @@ module tb_agr_phc;
     require(n_refuse_shadow_pending, "refusal: shadow write while pending");
     require(n_refuse_nsec, "refusal: shadow nanoseconds out of range");
     require(n_refuse_unmapped, "refusal: unmapped word");
+    require(n_res_top_carry, "residence carry into the top group");
     $display("TEST PASSED agr_phc");
     $finish;
   end
