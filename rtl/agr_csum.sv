@@ -1,5 +1,5 @@
 // ============================================================================
-// agr_csum.sv: incremental UDP checksum update for edited fields
+// agr_csum.sv: incremental UDP checksum and IPv6 trailer update
 // ============================================================================
 module agr_csum
   import agr_pkg::*;
@@ -10,7 +10,7 @@ module agr_csum
     input  widx_t              i_out_widx,
     input  logic               i_out_data,
     input  logic               i_out_sof,
-    // only the class, the checksum offset and the zero flag are read here
+    // only the class, the offsets and the checksum flags are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_desc_t        i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,16 +34,27 @@ module agr_csum
   localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
   localparam int ORIGIN_WORDS = ORIGIN_W / WORD_W;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int CSUM_LEAD = 2;
+  localparam int POS_W = WIDX_W + 1;
   localparam int OLD_TERMS = 6;
   localparam int NEW_TERMS = 10;
 
-  // lines of the delay that hold the checksum word and the two after it
+  // The old words are summed when the last byte of their field is in R1, and
+  // the IPv6 trailer is computed when its first byte is in R4.
+  localparam int FIELD_LEAD = 4;
+  localparam int TRAILER_LEAD = 1;
+  localparam int CORR_LAST = PTP_CORR + PTP_CORR_BYTES - 1;
+  localparam int ORIGIN_LAST = PTP_ORIGIN + PTP_ORIGIN_BYTES - 1;
+
+  // lines of the delay read at those steps
   localparam int LINE_CSUM = 3;
-  localparam int LINE_FLAGS = 2;
-  localparam int LINE_LAST = 1;
+  localparam int LINE_EARLY = 2;
+  localparam int LINE_LATE = 1;
+  localparam int LINE_TRAILER = 4;
+  localparam int LINE_TRAILER_NEXT = 3;
 
   typedef logic [WORD_W-1:0] word_t;
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [POS_W-1:0] pos_t;
 
   typedef struct packed {
     word_t sum;
@@ -74,58 +85,107 @@ module agr_csum
   // ==========================================================================
   // Schedule
   // ==========================================================================
-  widx_t              csum_widx;
-  logic  [SLOT_W-1:0] csum_slot;
-  logic               active;
-  logic               old_step;
-  logic               new_step_r;
-  logic               write_r;
+  logic  is_ipv4;
+  logic  is_ipv6;
+  logic  active;
+  logic  leaving;
+  pos_t  line_first_widx;
+  pos_t  corr_last_widx;
+  pos_t  origin_last_widx;
+  pos_t  trailer_widx;
+  pos_t  trailer_next_widx;
+  slot_t head_slot;
+  slot_t origin_slot;
+  slot_t key_slot;
+  logic  field_step;
+  logic  origin_step;
+  logic  trailer_step;
+  logic  trailer_split;
+  logic  new_step_r;
+  logic  write_r;
+  logic  split_r;
 
-  assign csum_widx = i_desc.csum_off[LOFF_W-1:3];
-  assign csum_slot = i_desc.csum_off[2:1];
-  assign active = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero &&
-      (i_corr_en || i_flags_clr || i_origin_en);
+  assign is_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
+  assign is_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+  assign active = (is_ipv4 || is_ipv6) && (i_corr_en || i_flags_clr || i_origin_en);
+  assign leaving = active && i_out_data && !i_out_sof;
 
-  // The old words are summed while the checksum word is in R3 and the new values join a cycle
-  // later, so the value written two cycles on comes straight from a register.
-  assign old_step = active && i_out_data && !i_out_sof &&
-      {1'b0, i_out_widx} + (WIDX_W + 1)'(CSUM_LEAD) == {1'b0, csum_widx};
+  // word indices of R1 and of the field ends, counted like i_out_widx
+  assign line_first_widx = {1'b0, i_out_widx} + pos_t'(FIELD_LEAD);
+  assign corr_last_widx = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(CORR_LAST) >> 3);
+  assign origin_last_widx = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(ORIGIN_LAST) >> 3);
+  assign trailer_widx = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
+  assign trailer_next_widx = trailer_widx + pos_t'(1);
+
+  // slots of the byte ahead of the PTP header and of originTimestamp
+  assign head_slot = i_desc.ptp_off[2:1] - slot_t'(1);
+  assign origin_slot = i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2);
+
+  // IPv4 takes the checksum, flags and correctionField in one step. IPv6 takes
+  // the flags and correctionField, then originTimestamp, then the trailer.
+  assign field_step = leaving && line_first_widx == corr_last_widx;
+  assign origin_step = leaving && is_ipv6 && line_first_widx == origin_last_widx;
+  assign trailer_step = leaving && is_ipv6 &&
+      {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD) == trailer_widx;
+  assign trailer_split = &i_desc.csum_off[2:0];
+  assign key_slot = origin_step ? origin_slot : head_slot;
 
   // ==========================================================================
   // Old words
   // ==========================================================================
-  word_t                  old_csum;
-  logic                   old_two_step;
-  word_t [CORR_WORDS-1:0] old_corr;
-  word_t [ OLD_TERMS-1:0] old_terms;
-  pair_t                  old_level1_a;
-  pair_t                  old_level1_b;
-  pair_t                  old_level2;
-  pair_t                  old_level3;
-  word_t                  old_sum;
+  // Both fields lie in R2 and R1 at their step, the slots above the key in R2
+  // and the rest in R1. originTimestamp also takes the key slot of R2.
+  word_t                 old_csum;
+  logic                  old_two_step;
+  word_t [    SLOTS-1:0] old_line;
+  word_t                 old_extra;
+  word_t                 flags_term;
+  logic                  line_en;
+  word_t [OLD_TERMS-1:0] old_terms;
+  pair_t                 old_level1_a;
+  pair_t                 old_level1_b;
+  pair_t                 old_level2;
+  pair_t                 old_level3;
+  word_t                 old_sum;
+  word_t                 sum_r;
+  word_t                 sum_nxt;
 
-  // correctionField takes the slots above the checksum in R2 and the rest of R1
   always_comb begin
     old_csum     = slot_word(i_line[LINE_CSUM].data, 0);
-    old_two_step = i_line[LINE_FLAGS].data[TWO_STEP_BIT];
+    old_two_step = i_line[LINE_EARLY].data[TWO_STEP_BIT];
+    old_extra    = slot_word(i_line[LINE_EARLY].data, 0);
     for (int slot = 1; slot < SLOTS; slot++) begin
-      if (csum_slot == SLOT_W'(slot)) begin
+      if (head_slot == SLOT_W'(slot)) begin
         old_csum     = slot_word(i_line[LINE_CSUM].data, slot);
-        old_two_step = i_line[LINE_FLAGS].data[WORD_W*slot+TWO_STEP_BIT];
+        old_two_step = i_line[LINE_EARLY].data[WORD_W*slot+TWO_STEP_BIT];
       end
+      if (key_slot == SLOT_W'(slot)) old_extra = slot_word(i_line[LINE_EARLY].data, slot);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      old_corr[slot] = slot > csum_slot ? slot_word(i_line[LINE_FLAGS].data, slot) :
-          slot_word(i_line[LINE_LAST].data, slot);
+      old_line[slot] = slot > key_slot ? slot_word(i_line[LINE_EARLY].data, slot) :
+          slot_word(i_line[LINE_LATE].data, slot);
+    end
+  end
+
+  // An insert that finds twoStepFlag clear still adds its flags pair, ~m + m.
+  // The sum is then 0x0000 only when no word is edited, which fixes how a
+  // trailer that sums to zero is encoded.
+  always_comb begin
+    flags_term = '0;
+    if (i_flags_clr || i_origin_en) begin
+      flags_term = i_flags_clr && old_two_step ? FLAGS_CLEAR_TERM : '1;
     end
   end
 
   always_comb begin
-    old_terms[0] = ~old_csum;
-    for (int index = 0; index < CORR_WORDS; index++) begin
-      old_terms[index+1] = i_corr_en ? ~old_corr[index] : '0;
+    line_en = origin_step ? i_origin_en : i_corr_en;
+    if (is_ipv4) old_terms[0] = ~old_csum;
+    else old_terms[0] = origin_step ? sum_r : '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      old_terms[index+1] = line_en ? ~old_line[index] : '0;
     end
-    old_terms[OLD_TERMS-1] = i_flags_clr && old_two_step ? FLAGS_CLEAR_TERM : '0;
+    if (origin_step) old_terms[OLD_TERMS-1] = i_origin_en ? ~old_extra : '0;
+    else old_terms[OLD_TERMS-1] = flags_term;
   end
 
   assign old_level1_a = ones_csa(old_terms[0], old_terms[1], old_terms[2]);
@@ -149,8 +209,6 @@ module agr_csum
   pair_t                 new_level5;
   word_t                 new_sum;
   word_t                 csum_new;
-  word_t                 sum_r;
-  word_t                 sum_nxt;
 
   assign origin_bits = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
 
@@ -177,22 +235,42 @@ module agr_csum
   // a computed zero is sent as all ones
   assign csum_new = &new_sum ? '1 : ~new_sum;
 
-  always_comb begin
-    sum_nxt = sum_r;
-    if (old_step) sum_nxt = old_sum;
-    else if (new_step_r) sum_nxt = csum_new;
-  end
+  // ==========================================================================
+  // IPv6 trailer
+  // ==========================================================================
+  // The register holds the sum of the old words inverted and the new words,
+  // which the trailer takes away, byte-swapped at an odd offset.
+  logic  [DATA_W+BYTE_W-1:0] trailer_window;
+  word_t                     trailer_lanes;
+  word_t                     trailer_old;
+  word_t                     trailer_delta;
+  word_t                     trailer_new;
+
+  assign trailer_window = {i_line[LINE_TRAILER_NEXT].data[BYTE_W-1:0], i_line[LINE_TRAILER].data};
+  assign trailer_lanes = trailer_window[BYTE_W*i_desc.csum_off[2:0]+:WORD_W];
+  assign trailer_old = {trailer_lanes[BYTE_W-1:0], trailer_lanes[WORD_W-1:BYTE_W]};
+  assign trailer_delta = i_desc.csum_off[0] ? {sum_r[BYTE_W-1:0], sum_r[WORD_W-1:BYTE_W]} : sum_r;
+  assign trailer_new = ~ones_add(~trailer_old, trailer_delta);
 
   // ==========================================================================
   // Registers
   // ==========================================================================
+  always_comb begin
+    sum_nxt = sum_r;
+    if (field_step || origin_step) sum_nxt = old_sum;
+    else if (new_step_r) sum_nxt = is_ipv6 ? new_sum : csum_new;
+    else if (trailer_step) sum_nxt = trailer_new;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       new_step_r <= 1'b0;
       write_r    <= 1'b0;
+      split_r    <= 1'b0;
     end else begin
-      new_step_r <= old_step;
-      write_r    <= new_step_r;
+      new_step_r <= (field_step && is_ipv4) || origin_step;
+      write_r    <= (new_step_r && is_ipv4) || trailer_step || split_r;
+      split_r    <= trailer_step && trailer_split;
     end
   end
 
@@ -211,12 +289,18 @@ module agr_csum
   endclocking
   default disable iff (!i_rst_n);
 
-  // the checksum word leaves two cycles after its old bytes were summed
-  assert property (write_r |-> i_out_data && i_out_widx == csum_widx);
-  assert property (old_step |=> !old_step ##1 !old_step);
+  // the checksum or trailer word leaves while the value is written
+  assert property (write_r |-> i_out_data &&
+      ({1'b0, i_out_widx} == trailer_widx || {1'b0, i_out_widx} == trailer_next_widx));
+  assert property (write_r && is_ipv4 |-> {1'b0, i_out_widx} == trailer_widx);
+
+  // one step a cycle, each once a frame
+  assert property ($onehot0({field_step, origin_step, new_step_r, trailer_step}));
+  assert property (field_step |=> !field_step ##1 !field_step);
+  assert property (trailer_step |=> !trailer_step);
 
   // enables and descriptor hold from the old sum to the write
-  assert property (old_step |=> $stable(
+  assert property (field_step |=> $stable(
       i_corr_en
   ) && $stable(
       i_flags_clr
@@ -224,10 +308,17 @@ module agr_csum
       i_origin_en
   ) && $stable(
       i_desc.csum_off
+  ) && $stable(
+      i_desc.ptp_off
   ));
+  assert property (origin_step |=> $stable(i_corr_en) && $stable(i_origin_en));
 
-  // the checksum sits on an even line offset
-  assert property (old_step |-> !i_desc.csum_off[0]);
+  // the IPv4 checksum sits just ahead of the PTP header
+  assert property (field_step && is_ipv4 |->
+      i_desc.csum_off == loff_t'(i_desc.ptp_off) - loff_t'(2));
+
+  // fields sit on even offsets from the UDP header
+  assert property (field_step |-> !i_desc.ptp_off[0]);
 `endif
 
 endmodule

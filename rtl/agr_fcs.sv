@@ -10,6 +10,10 @@ module agr_fcs
     input  gmii_word_t       i_next,
     input  gmii_word_t       i_edit,
     input  logic       [7:0] i_edit_mask,
+    // only the data lanes of R6 are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gmii_word_t       i_last,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             i_sof,
     input  logic             i_force_error,
     output gmii_word_t       o_word
@@ -143,21 +147,23 @@ module agr_fcs
   // ==========================================================================
   // Accumulator
   // ==========================================================================
-  logic [DATA_W-1:0] edit_bits;
-  logic [DATA_W-1:0] pattern;
-  logic [DATA_W-1:0] new_r;
-  logic [DATA_W-1:0] new_nxt;
-  crc_t              crc_r;
-  crc_t              crc_nxt;
-  crc_t              advanced;
+  logic   [DATA_W-1:0] edit_bits;
+  logic   [DATA_W-1:0] pattern;
+  logic   [DATA_W-1:0] last_new;
+  lanes_t              mask_r;
+  lanes_t              mask_nxt;
+  crc_t                crc_r;
+  crc_t                crc_nxt;
+  crc_t                advanced;
 
   assign edit_bits = lane_bits(i_edit_mask);
   assign pattern   = (i_old.data ^ i_edit.data) & edit_bits;
-  assign new_nxt   = i_edit.data & edit_bits & {DATA_W{!i_sof}};
+  assign mask_nxt  = i_edit_mask & {LANES{!i_sof}};
+  assign last_new  = i_last.data & lane_bits(mask_r);
 
   // The register holds old bytes of the last word one advance short, so that their new bytes can
-  // join a cycle later from new_r. No adder output of the edit then feeds a matrix.
-  assign advanced  = apply32(ADVANCE_WORD, crc_r) ^ apply64(NEW_WORD, new_r);
+  // join a cycle later from R6. No adder output of the edit then feeds a matrix.
+  assign advanced  = apply32(ADVANCE_WORD, crc_r) ^ apply64(NEW_WORD, last_new);
 
   // ==========================================================================
   // FCS fold
@@ -242,8 +248,8 @@ module agr_fcs
   end
 
   always_ff @(posedge i_clk) begin
-    crc_r <= crc_nxt;
-    new_r <= new_nxt;
+    crc_r  <= crc_nxt;
+    mask_r <= mask_nxt;
   end
 
   // ==========================================================================
@@ -258,6 +264,9 @@ module agr_fcs
   assert property ((i_edit_mask & i_edit.ctrl) == '0);
   assert property (i_edit.ctrl == i_old.ctrl);
   assert property (((i_edit.data ^ i_old.data) & ~edit_bits) == '0);
+
+  // R6 holds the edited bytes of the word before
+  assert property ($past(i_rst_n) |-> last_new == ($past(i_edit.data) & lane_bits(mask_r)));
 
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~lanes_before) == '0);

@@ -1,10 +1,10 @@
 // ============================================================================
-// tb_agr_csum.sv: UDP/IPv4 PTP frames against a full checksum
+// tb_agr_csum.sv: UDP PTP frames against a full checksum
 // ============================================================================
 module tb_agr_csum;
   import agr_pkg::*;
 
-  localparam int FRAMES = 600;
+  localparam int FRAMES = 1200;
   localparam int PREAMBLE_BYTES = 7;
   localparam int FCS_BYTES = 4;
   localparam int ETH_HEADER = 14;
@@ -14,6 +14,13 @@ module tb_agr_csum;
   localparam int PAD_MAX = 20;
   localparam int MAX_REPORTS = 10;
   localparam int WIDX_LAST = 255;
+  localparam int IPV6_HEADER = 40;
+  localparam int IPV6_ADDRESSES = 8;
+  localparam int IPV6_ADDRESS_BYTES = 32;
+  localparam int EXT_UNITS_MAX = 7;
+  localparam int MESSAGE_EXTRA_MAX = 20;
+  localparam int GAP_MAX = 9;
+  localparam int ETH_PAD_MAX = 10;
 
   typedef byte unsigned bytes_t[$];
 
@@ -21,12 +28,20 @@ module tb_agr_csum;
     CASE_NORMAL,
     CASE_RX_ZERO,
     CASE_RESULT_ZERO,
-    CASE_NOT_IPV4
+    CASE_NOT_IPV4,
+    CASE_IPV6,
+    CASE_NO_TRAILER
   } case_e;
 
   typedef struct {
     int          start_word;
     int          start_lane;
+    logic        ipv6;
+    bytes_t      edited;
+    int          ip_offset;
+    int          udp_offset;
+    int          trailer_offset;
+    logic [15:0] trailer_seen;
     frame_desc_t desc;
     logic        corr_en;
     logic        flags_clr;
@@ -134,16 +149,22 @@ module tb_agr_csum;
   // ==========================================================================
   // Byte stream
   // ==========================================================================
-  byte unsigned stream_data   [$];
-  bit           stream_ctrl   [$];
-  frame_t       frames        [$];
+  byte unsigned stream_data         [$];
+  bit           stream_ctrl         [$];
+  frame_t       frames              [$];
 
   // coverage
-  int           csum_lanes    [8];
-  int           vlan_seen     [3];
-  int           start_seen    [2];
-  int           case_seen     [4];
+  int           csum_lanes          [8];
+  int           vlan_seen           [3];
+  int           start_seen          [2];
+  int           case_seen           [6];
   int           option_frames;
+  int           trailer_lanes       [8];
+  int           vlan6_seen          [3];
+  int           ext_seen            [4];
+  int           trailer_fcs_word;
+  int           trailer_origin_word;
+  int           trailer_padded;
 
   function automatic void push_byte(bit ctrl, byte unsigned value);
     stream_ctrl.push_back(ctrl);
@@ -151,6 +172,11 @@ module tb_agr_csum;
   endfunction
 
   function automatic void push_frame();
+    if (pick(0, 1) == 0) push_frame_ipv4();
+    else push_frame_ipv6();
+  endfunction
+
+  function automatic void push_frame_ipv4();
     frame_t        frame;
     bytes_t        data;
     case_e         kind;
@@ -276,6 +302,7 @@ module tb_agr_csum;
       $fatal(1, "fill word did not steer the checksum to zero");
     end
     frame.writes = 0;
+    frame.ipv6   = 1'b0;
     frames.push_back(frame);
 
     if (frame.expect_write) csum_lanes[frame.desc.csum_off[2:0]]++;
@@ -313,6 +340,219 @@ module tb_agr_csum;
   endfunction
 
   // ==========================================================================
+  // UDP/IPv6 frames
+  // ==========================================================================
+  // pseudo-header of RFC 8200, UDP header with the checksum field cleared, payload
+  function automatic logic [15:0] udp6_sum(bytes_t frame, int ip_offset, int udp_offset);
+    bytes_t data;
+    int     udp_length;
+    udp_length = int'({frame[udp_offset+4], frame[udp_offset+5]});
+    for (int index = 0; index < IPV6_ADDRESS_BYTES; index++) begin
+      data.push_back(frame[ip_offset+IPV6_ADDRESSES+index]);
+    end
+    repeat (2) data.push_back(8'h00);
+    data.push_back(frame[udp_offset+4]);
+    data.push_back(frame[udp_offset+5]);
+    repeat (3) data.push_back(8'h00);
+    data.push_back(IP_PROTO_UDP);
+    for (int index = 0; index < udp_length; index++) begin
+      data.push_back(index inside {UDP_CSUM, UDP_CSUM + 1} ? 8'h00 : frame[udp_offset+index]);
+    end
+    return ones_sum(data);
+  endfunction
+
+  function automatic logic [15:0] udp6_checksum(bytes_t frame, int ip_offset, int udp_offset);
+    logic [15:0] value;
+    value = ~udp6_sum(frame, ip_offset, udp_offset);
+    return value == 16'h0000 ? 16'hFFFF : value;
+  endfunction
+
+  function automatic logic [15:0] get_word(bytes_t data, int offset);
+    return {data[offset], data[offset+1]};
+  endfunction
+
+  // Trailer from the field words: ~(~trailer + sum(~old) + sum(new)), each field word swapped at
+  // an odd trailer offset. The sum is zero only when every term is zero, otherwise 1 to 0xFFFF.
+  function automatic void field_terms(ref logic [15:0] terms[$], input bytes_t data,
+                                      input bytes_t edited, input int offset, input int bytes,
+                                      input bit odd);
+    logic [15:0] term;
+    for (int index = 0; index < bytes; index += 2) begin
+      term = ~get_word(data, offset + index);
+      terms.push_back(odd ? {term[7:0], term[15:8]} : term);
+      term = get_word(edited, offset + index);
+      terms.push_back(odd ? {term[7:0], term[15:8]} : term);
+    end
+  endfunction
+
+  function automatic logic [15:0] trailer_reference(bytes_t data, bytes_t edited, frame_t frame,
+                                                    int ptp_offset);
+    logic [15:0] terms [$];
+    logic [63:0] total;
+    bit          odd;
+    odd = ((frame.trailer_offset - frame.udp_offset) % 2) != 0;
+    terms.push_back(~get_word(data, frame.trailer_offset));
+    if (frame.flags_clr || frame.origin_en) begin
+      field_terms(terms, data, edited, ptp_offset + PTP_FLAGS, 2, odd);
+    end
+    if (frame.corr_en) field_terms(terms, data, edited, ptp_offset + PTP_CORR, PTP_CORR_BYTES, odd);
+    if (frame.origin_en) begin
+      field_terms(terms, data, edited, ptp_offset + PTP_ORIGIN, PTP_ORIGIN_BYTES, odd);
+    end
+    total = 0;
+    foreach (terms[index]) total += 64'(terms[index]);
+    if (total == 0) return 16'hFFFF;
+    total = total % 64'hFFFF;
+    return total == 0 ? 16'h0000 : ~total[15:0];
+  endfunction
+
+  function automatic void push_frame_ipv6();
+    frame_t        frame;
+    bytes_t        data;
+    case_e         kind;
+    int            vlans;
+    int            hop_units;
+    int            dest_units;
+    int            ptp_offset;
+    int            message_length;
+    int            gap;
+    int            eth_pad;
+    int            udp_length;
+    int            ext_length;
+    int            line_base;
+    int            trailer_loff;
+    int            origin_last_loff;
+    int            fcs_loff;
+    logic   [15:0] csum_old;
+    logic   [ 7:0] next_header;
+
+    // gap, then a start in lane 0 or lane 4
+    while (stream_ctrl.size() % 4 != 0) push_byte(1'b1, CH_IDLE);
+    for (int group = pick(1, 4); group > 0; group--) repeat (4) push_byte(1'b1, CH_IDLE);
+    frame.start_lane = stream_ctrl.size() % 8;
+    frame.start_word = stream_ctrl.size() / 8;
+    line_base = frame.start_lane == 4 ? 4 : 0;
+
+    kind = pick(0, 9) == 0 ? CASE_NO_TRAILER : CASE_IPV6;
+    vlans = pick(0, 2);
+    hop_units = pick(0, 1) == 0 ? -1 : pick(0, EXT_UNITS_MAX);
+    dest_units = pick(0, 1) == 0 ? -1 : pick(0, EXT_UNITS_MAX);
+    message_length = PTP_MIN_LENGTH + (pick(0, 1) == 0 ? 0 : pick(1, MESSAGE_EXTRA_MAX));
+    gap = pick(0, 2) == 0 ? 0 : pick(1, GAP_MAX);
+    eth_pad = pick(0, 3) == 0 ? pick(1, ETH_PAD_MAX) : 0;
+    if (kind == CASE_NO_TRAILER) udp_length = UDP_HEADER + message_length + pick(0, 9);
+    else udp_length = UDP_HEADER + message_length + gap + 2;
+    ext_length = 8 * (hop_units + 1) + 8 * (dest_units + 1);
+
+    frame.ip_offset = ETH_HEADER + VLAN_BYTES * vlans;
+    frame.udp_offset = frame.ip_offset + IPV6_HEADER + ext_length;
+    ptp_offset = frame.udp_offset + UDP_HEADER;
+    frame.trailer_offset = frame.udp_offset + udp_length - 2;
+
+    // Ethernet and VLAN tags
+    repeat (12) data.push_back(8'(next_random()));
+    for (int tag = 0; tag < vlans; tag++) begin
+      data.push_back(tag == 0 && vlans == 2 ? ETH_QINQ[15:8] : ETH_VLAN[15:8]);
+      data.push_back(tag == 0 && vlans == 2 ? ETH_QINQ[7:0] : ETH_VLAN[7:0]);
+      repeat (2) data.push_back(8'(next_random()));
+    end
+    data.push_back(ETH_IPV6[15:8]);
+    data.push_back(ETH_IPV6[7:0]);
+
+    // fixed header, then hop-by-hop and destination options
+    if (hop_units >= 0) next_header = IP6_HOP_BY_HOP;
+    else if (dest_units >= 0) next_header = IP6_DEST_OPTS;
+    else next_header = IP_PROTO_UDP;
+    data.push_back(8'h60 | 8'(next_random() % 16));
+    repeat (3) data.push_back(8'(next_random()));
+    data.push_back(8'((ext_length + udp_length) >> 8));
+    data.push_back(8'(ext_length + udp_length));
+    data.push_back(next_header);
+    data.push_back(8'(pick(1, 255)));
+    repeat (IPV6_ADDRESS_BYTES) data.push_back(8'(next_random()));
+    if (hop_units >= 0) begin
+      data.push_back(dest_units >= 0 ? IP6_DEST_OPTS : IP_PROTO_UDP);
+      data.push_back(8'(hop_units));
+      repeat (8 * hop_units + 6) data.push_back(8'(next_random()));
+    end
+    if (dest_units >= 0) begin
+      data.push_back(IP_PROTO_UDP);
+      data.push_back(8'(dest_units));
+      repeat (8 * dest_units + 6) data.push_back(8'(next_random()));
+    end
+
+    // UDP header
+    repeat (2) data.push_back(8'(next_random()));
+    data.push_back(UDP_PTP_EVENT[15:8]);
+    data.push_back(UDP_PTP_EVENT[7:0]);
+    data.push_back(8'(udp_length >> 8));
+    data.push_back(8'(udp_length));
+    repeat (2) data.push_back(8'h00);
+
+    // PTP message with a real old originTimestamp, gap, trailer, Ethernet padding
+    frame.corr_en   = pick(0, 3) != 0;
+    frame.flags_clr = pick(0, 1) == 1;
+    frame.origin_en = pick(0, 1) == 1;
+    frame.cancel    = pick(0, 9) == 0;
+    data.push_back(8'(pick(0, 3)));
+    data.push_back(8'h02);
+    data.push_back(8'(message_length >> 8));
+    data.push_back(8'(message_length));
+    repeat (message_length - PTP_DOMAIN) data.push_back(8'(next_random()));
+    repeat (udp_length - UDP_HEADER - message_length) data.push_back(8'(next_random()));
+    repeat (eth_pad) data.push_back(8'(next_random()));
+
+    frame.corr_new = {next_random(), next_random()};
+    frame.origin_new.sec = {16'(next_random()), next_random()};
+    frame.origin_new.nsec = nsec_t'(next_random() % 32'(NSEC_PER_SEC));
+
+    csum_old = udp6_checksum(data, frame.ip_offset, frame.udp_offset);
+    data[frame.udp_offset+UDP_CSUM] = csum_old[15:8];
+    data[frame.udp_offset+UDP_CSUM+1] = csum_old[7:0];
+
+    // descriptor as the parser gives it
+    frame.ipv6 = 1'b1;
+    frame.desc = '0;
+    frame.desc.cls = CLASS_IPV6;
+    frame.desc.msg_type = 4'(data[ptp_offset] & 8'h0F);
+    frame.desc.ptp_off = 8'(ptp_offset + line_base);
+    frame.desc.trailer = kind == CASE_IPV6;
+    if (frame.desc.trailer) frame.desc.csum_off = loff_t'(frame.trailer_offset + line_base);
+    frame.ready_word = frame.start_word + 1 + (ptp_offset + PTP_CORR + PTP_CORR_BYTES - 1 + line_base) / 8 - 3;
+
+    frame.expect_write = frame.desc.trailer && !frame.cancel &&
+        (frame.corr_en || frame.flags_clr || frame.origin_en);
+    frame.edited = apply_edits(data, frame, ptp_offset);
+    frame.expect_value = trailer_reference(data, frame.edited, frame, ptp_offset);
+    frame.trailer_seen = get_word(data, frame.trailer_offset);
+    frame.writes = 0;
+    frames.push_back(frame);
+
+    // coverage
+    trailer_loff = frame.trailer_offset + line_base;
+    origin_last_loff = ptp_offset + PTP_ORIGIN + PTP_ORIGIN_BYTES - 1 + line_base;
+    fcs_loff = data.size() + line_base;
+    if (frame.expect_write) begin
+      trailer_lanes[trailer_loff%8]++;
+      vlan6_seen[vlans]++;
+      ext_seen[2*int'(hop_units>=0)+int'(dest_units>=0)]++;
+      if ((trailer_loff + 1) / 8 == fcs_loff / 8) trailer_fcs_word++;
+      if (trailer_loff / 8 == origin_last_loff / 8 && frame.origin_en) trailer_origin_word++;
+      if (eth_pad > 0) trailer_padded++;
+    end
+    start_seen[frame.start_lane/4]++;
+    case_seen[kind]++;
+
+    // start, preamble, frame, FCS, terminate
+    push_byte(1'b1, CH_START);
+    repeat (PREAMBLE_BYTES - 1) push_byte(1'b0, PREAMBLE);
+    push_byte(1'b0, SFD);
+    foreach (data[index]) push_byte(1'b0, data[index]);
+    repeat (FCS_BYTES) push_byte(1'b0, 8'(next_random()));
+    push_byte(1'b1, CH_TERM);
+  endfunction
+
+  // ==========================================================================
   // Words
   // ==========================================================================
   function automatic gmii_word_t stream_word(int word);
@@ -335,6 +575,10 @@ module tb_agr_csum;
   int         errors;
   int         current;
   int         term_word;
+  int         trailer_first;
+  int         trailer_second;
+  int         expect_writes;
+  int         ipv6_checked;
   gmii_word_t word_now;
 
   initial begin
@@ -343,6 +587,10 @@ module tb_agr_csum;
     if (rng_state == 0) rng_state = 1;
     errors = 0;
     option_frames = 0;
+    trailer_fcs_word = 0;
+    trailer_origin_word = 0;
+    trailer_padded = 0;
+    ipv6_checked = 0;
 
     // reference self-check on the example of RFC 1071
     if (ones_sum('{8'h00, 8'h01, 8'hF2, 8'h03, 8'hF4, 8'hF5, 8'hF6, 8'hF7}) != 16'hDDF2) begin
@@ -420,6 +668,25 @@ module tb_agr_csum;
           if (errors < MAX_REPORTS)
             $error("word %0d: checksum written in a frame without edits", word);
           errors++;
+        end else if (frames[current].ipv6) begin
+          // the trailer may span two words, its first byte in the first
+          trailer_first  = int'(frames[current].desc.csum_off[LOFF_W-1:3]);
+          trailer_second = (int'(frames[current].desc.csum_off) + 1) / 8;
+          frames[current].writes++;
+          if (out_data && int'(out_widx) == trailer_first) begin
+            frames[current].trailer_seen[15:8] = csum_value[15:8];
+          end
+          if (out_data && int'(out_widx) == trailer_second) begin
+            frames[current].trailer_seen[7:0] = csum_value[7:0];
+          end
+          if (!out_data || !(int'(out_widx) inside {trailer_first, trailer_second}) ||
+              csum_value != frames[current].expect_value) begin
+            if (errors < MAX_REPORTS) begin
+              $error("frame %0d: trailer %04x at word index %0d, expected %04x at %0d", current,
+                     csum_value, out_widx, frames[current].expect_value, trailer_first);
+            end
+            errors++;
+          end
         end else begin
           frames[current].writes++;
           if (!out_data || int'(out_widx) != int'(frames[current].desc.csum_off[LOFF_W-1:3]) ||
@@ -436,12 +703,36 @@ module tb_agr_csum;
     end
 
     foreach (frames[index]) begin
-      if (frames[index].writes != int'(frames[index].expect_write)) begin
+      expect_writes = int'(frames[index].expect_write);
+      if (frames[index].ipv6 && frames[index].desc.csum_off[2:0] == 3'd7) expect_writes *= 2;
+      if (frames[index].writes != expect_writes) begin
         if (errors < MAX_REPORTS) begin
           $error("frame %0d: %0d checksum writes, expected %0d", index, frames[index].writes,
-                 frames[index].expect_write);
+                 expect_writes);
         end
         errors++;
+      end
+    end
+
+    // every IPv6 frame with a written trailer checks against the checksum it carries
+    foreach (frames[index]) begin
+      if (frames[index].ipv6 && frames[index].expect_write) begin
+        bytes_t        final_data;
+        logic   [15:0] carried;
+        logic   [15:0] computed;
+        final_data = frames[index].edited;
+        final_data[frames[index].trailer_offset] = frames[index].trailer_seen[15:8];
+        final_data[frames[index].trailer_offset+1] = frames[index].trailer_seen[7:0];
+        carried = get_word(final_data, frames[index].udp_offset + UDP_CSUM);
+        computed = udp6_checksum(final_data, frames[index].ip_offset, frames[index].udp_offset);
+        ipv6_checked++;
+        if (computed != carried) begin
+          if (errors < MAX_REPORTS) begin
+            $error("frame %0d: UDP/IPv6 checksum %04x after the edit, the frame carries %04x",
+                   index, computed, carried);
+          end
+          errors++;
+        end
       end
     end
 
@@ -456,6 +747,20 @@ module tb_agr_csum;
     foreach (start_seen[index]) if (start_seen[index] == 0) errors++;
     foreach (case_seen[index]) if (case_seen[index] == 0) errors++;
     if (option_frames == 0) errors++;
+    foreach (trailer_lanes[lane]) begin
+      if (trailer_lanes[lane] == 0) begin
+        $error("no trailer written from lane %0d", lane);
+        errors++;
+      end
+    end
+    foreach (vlan6_seen[index]) if (vlan6_seen[index] == 0) errors++;
+    foreach (ext_seen[index]) if (ext_seen[index] == 0) errors++;
+    if (trailer_fcs_word == 0 || trailer_origin_word == 0 || trailer_padded == 0) begin
+      $error("trailer layouts missed: %0d in the FCS word, %0d with originTimestamp, %0d padded",
+             trailer_fcs_word, trailer_origin_word, trailer_padded);
+      errors++;
+    end
+    if (ipv6_checked == 0) errors++;
 
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED tb_agr_csum");

@@ -23,6 +23,7 @@ module tb_agr_fcs;
   gmii_word_t       next_word;
   gmii_word_t       edit_word;
   gmii_word_t       out_word;
+  gmii_word_t       last_word;
   logic       [7:0] edit_mask;
   logic             sof;
   logic             force_error;
@@ -34,6 +35,7 @@ module tb_agr_fcs;
       .i_next       (next_word),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
+      .i_last       (last_word),
       .i_sof        (sof),
       .i_force_error(force_error),
       .o_word       (out_word)
@@ -41,6 +43,12 @@ module tb_agr_fcs;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // R6 of the path: the registered output word, idles in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_word <= GMII_IDLE;
+    else last_word <= out_word;
+  end
 
   // ==========================================================================
   // Random numbers
