@@ -15,8 +15,7 @@ module agr_edit
     input  logic                       i_in_data,
     input  logic                       i_in_lane4,
     input  widx_t                      i_in_widx,
-    input  logic                       i_in_term,
-    input  logic           [      2:0] i_in_term_lane,
+    input  logic           [LANES-1:0] i_in_ctrl_lanes,
     // R5 tracker
     input  logic                       i_out_sof,
     input  logic                       i_out_data,
@@ -65,6 +64,7 @@ module agr_edit
   // ==========================================================================
   localparam int BYTE_W = 8;
   localparam int FCS_BYTES = 4;
+  localparam int FLAGS_BYTES = 2;
   localparam int LINE_STAGES = 4;
   localparam int WIN_LANES = 4 * LANES;
   localparam int POS_W = 9;
@@ -82,10 +82,10 @@ module agr_edit
   // field spans counted from the first edited byte, through four bytes past
   // the field end (the shortest FCS that can follow it)
   localparam qpos_t HDR_TO_CORR_END = qpos_t'(PTP_CORR + PTP_CORR_BYTES - 1 + FCS_BYTES - PTP_FLAGS);
-  localparam qpos_t HDR_TO_FLAGS_END = qpos_t'(FCS_BYTES);
+  localparam qpos_t HDR_TO_FLAGS_END = qpos_t'(FLAGS_BYTES - 1 + FCS_BYTES);
   localparam qpos_t CORR_SPAN = qpos_t'(PTP_CORR_BYTES - 1 + FCS_BYTES);
   localparam qpos_t ORIGIN_SPAN = qpos_t'(PTP_ORIGIN_BYTES - 1 + FCS_BYTES);
-  localparam qpos_t CORR_FROM_FLAGS = qpos_t'(PTP_CORR - PTP_FLAGS);
+  localparam qpos_t TRAILER_SPAN = qpos_t'(1 + FCS_BYTES);
   localparam qpos_t NEXT_WORD = qpos_t'(LANES);
   localparam logic [BYTE_W-1:0] TWO_STEP_MASK = BYTE_W'(1) << TWO_STEP_BIT;
 
@@ -197,12 +197,11 @@ module agr_edit
   logic          in_ts_done_r;
   action_t       in_action;
 
-  // frame byte 63 has entered
-  assign long_lane = i_in_lane4 ? 3'd3 : 3'd7;
-  assign long_widx = i_in_lane4 ? widx_t'(8) : widx_t'(7);
-  assign in_long_now = i_in_data && (i_in_widx == long_widx) &&
-      !(i_in_term && (i_in_term_lane <= long_lane));
-  assign in_action = set_r.actions[i_desc.msg_type[1:0]];
+  // frame byte 63 has entered as data
+  assign long_lane   = i_in_lane4 ? 3'd3 : 3'd7;
+  assign long_widx   = i_in_lane4 ? widx_t'(8) : widx_t'(7);
+  assign in_long_now = i_in_data && (i_in_widx == long_widx) && !i_in_ctrl_lanes[long_lane];
+  assign in_action   = set_r.actions[i_desc.msg_type[1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,6 +297,7 @@ module agr_edit
   logic want_insert;
   logic class_ok;
   logic class_udp;
+  logic csum_lead;
   logic refused;
   logic corr_en;
   logic insert_en;
@@ -312,6 +312,7 @@ module agr_edit
     want_corr = op_time || lead_action.asym;
     want_insert = !INGRESS && (lead_op == OP_INSERT);
     class_udp = (lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6);
+    csum_lead = (lead_desc.cls == CLASS_IPV4) && !lead_desc.csum_zero;
     class_ok     = (lead_desc.cls == CLASS_L2) || (lead_desc.cls == CLASS_IPV4) ||
         ((lead_desc.cls == CLASS_IPV6) && lead_desc.trailer);
     refused      = !lead_set_ok || lead_desc.malformed ||
@@ -350,18 +351,18 @@ module agr_edit
     origin_lane    = origin_pos[2:0];
     csum_second    = lead_desc.csum_off + 1'b1;
     // the IPv4 checksum leaves one word ahead of the flags and is checked there
-    check_widx     = (lead_desc.cls == CLASS_IPV4) ? flags_widx - 1'b1 : flags_widx;
+    check_widx     = csum_lead ? flags_widx - 1'b1 : flags_widx;
   end
 
   // ==========================================================================
   // Field checks
   // ==========================================================================
   // A field is written only if it and the four bytes after it are data in the
-  // line, and a failed check stops that field and every later one. The IPv4
-  // checksum depends on the flags and correctionField, so their span is
-  // checked from the checksum word, one word ahead (R5..R2).
+  // line, and a failed check stops that field and every later one. A non-zero
+  // IPv4 checksum reads the old flags and correctionField, so their span is
+  // checked from the checksum word, one word ahead (R5..R2), whatever the
+  // action writes.
   window_t window_ctrl;
-  logic    class_ipv4;
   window_t head_mask;
   logic    head_en;
   logic    corr_check_en;
@@ -377,6 +378,9 @@ module agr_edit
   logic    head_fail;
   logic    corr_fail;
   logic    origin_fail;
+  logic    at_trailer;
+  logic    trailer_ok;
+  logic    trailer_fail;
   logic    stop_r;
   logic    stop_now;
   logic    stopped;
@@ -389,32 +393,16 @@ module agr_edit
   logic    origin_pass;
 
   assign window_ctrl = {word_r2.ctrl, i_line[3].ctrl, word_r4.ctrl, word_r5.ctrl};
-  assign class_ipv4 = lead_desc.cls == CLASS_IPV4;
-  assign head_en = class_ipv4 ? edit_en : insert_en;
-  assign corr_check_en = corr_en && !class_ipv4;
+  assign head_en = csum_lead ? edit_en : insert_en;
+  assign corr_check_en = corr_en && !csum_lead;
 
-  // Seen from the IPv4 checksum word, the span holds the checksum, the flags
-  // and correctionField or the four bytes after the flags. Other classes check
-  // the flags and the four bytes after them.
+  // checksum, then flags through four bytes past correctionField
   always_comb begin
-    head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + HDR_TO_FLAGS_END);
-    if (class_ipv4) begin
-      head_mask = '0;
-      if (!lead_desc.csum_zero) begin
-        head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + 1'b1);
-      end
-      if (insert_en) begin
-        head_mask |= span_mask(
-            NEXT_WORD + qpos_t'(flags_lane),
-            NEXT_WORD + qpos_t'(flags_lane) + (corr_en ? '0 : HDR_TO_FLAGS_END)
-        );
-      end
-      if (corr_en) begin
-        head_mask |= span_mask(
-            NEXT_WORD + qpos_t'(flags_lane) + CORR_FROM_FLAGS,
-            NEXT_WORD + qpos_t'(flags_lane) + HDR_TO_CORR_END
-        );
-      end
+    if (csum_lead) begin
+      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + 1'b1) | span_mask(
+          NEXT_WORD + qpos_t'(flags_lane), NEXT_WORD + qpos_t'(flags_lane) + HDR_TO_CORR_END);
+    end else begin
+      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + HDR_TO_FLAGS_END);
     end
   end
 
@@ -424,6 +412,7 @@ module agr_edit
   assign at_corr_next = i_out_data && (i_out_widx == corr_widx + 1'b1) && (corr_lane != '0);
   assign at_origin = i_out_data && (i_out_widx == origin_widx);
   assign at_origin_next = i_out_data && (i_out_widx == origin_widx + 1'b1);
+  assign at_trailer = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
 
   assign head_ok = lead_long && ((window_ctrl & head_mask) == '0);
   assign corr_ok = lead_long && ((window_ctrl & span_mask(
@@ -436,13 +425,21 @@ module agr_edit
   assign head_fail = !stop_r && head_en && at_check && !head_pass_r && !head_ok;
   assign corr_fail = !stop_r && !head_fail && corr_check_en && at_corr && !corr_pass_r && !corr_ok;
   assign origin_fail = !stop_r && insert_en && at_origin && !origin_pass_r && !origin_ok;
-  assign stop_now = head_fail || corr_fail || origin_fail;
+
+  // the IPv6 trailer is the last field and is checked as its first byte leaves
+  assign trailer_ok = lead_long && ((window_ctrl & span_mask(
+      qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
+  )) == '0);
+  assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) && at_trailer &&
+      !trailer_ok;
+
+  assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
   assign stopped = stop_r || stop_now;
 
   assign head_pass = !stop_r && (head_pass_r || (head_en && at_check && head_ok));
   assign corr_pass = !stop_r && !head_fail && (!head_en || head_pass) &&
       (corr_pass_r || (corr_check_en && at_corr && corr_ok));
-  assign corr_go = class_ipv4 ? head_pass : corr_pass;
+  assign corr_go = csum_lead ? head_pass : corr_pass;
   assign origin_pass = !stop_r && (origin_pass_r || (insert_en && at_origin && origin_ok));
 
   // ==========================================================================
@@ -550,14 +547,14 @@ module agr_edit
 
   assign place_corr = corr_en && corr_go && at_corr && (compute_l2 || corr_loaded_r);
   assign place_corr_next = corr_en && !stop_r && at_corr_next && corr_loaded_r &&
-      (class_ipv4 ? head_pass_r : corr_pass_r);
+      (csum_lead ? head_pass_r : corr_pass_r);
   assign place_flags = insert_en && head_pass && at_flags;
   assign place_origin = insert_en && origin_pass && at_origin;
   assign place_origin_next = insert_en && !stop_r && origin_pass_r && at_origin_next;
 
   assign csum_first_here = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
   assign csum_second_here = i_out_data && (i_out_widx == csum_second[LOFF_W-1:3]);
-  assign place_csum = i_csum_write && edit_en && (class_ipv4 ? head_pass : !stopped);
+  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped);
 
   always_comb begin
     csum_mask = '0;
@@ -703,8 +700,8 @@ module agr_edit
     if (lead_lost_r) begin
       frame_errored = lead_lost_cand_r;
     end else begin
-      frame_errored = lead_cand && (!lead_set_ok || (lead_nonzero && (refused || stopped ||
-          (corr_en && !corr_done_now) || (insert_en && !insert_done_now) ||
+      frame_errored = lead_cand && (!lead_set_ok || (lead_nonzero && (refused || !lead_long ||
+          stopped || (corr_en && !corr_done_now) || (insert_en && !insert_done_now) ||
           (insert_en && origin_nonzero_now))));
     end
   end
@@ -729,7 +726,8 @@ module agr_edit
   end
 
   // The FCS unit takes the request in the word where the FCS starts, which is
-  // the terminate word or the one before it.
+  // the terminate word or the one before it. The guard bytes keep the last
+  // correction byte ahead of the FCS, so corr_done_now is final there.
   assign end_near = lead_open_r && i_out_data && (i_out_term || term_in_r4);
 
   always_comb begin
@@ -738,7 +736,7 @@ module agr_edit
       if (lead_lost_r) begin
         force_cond = lead_lost_cand_r;
       end else begin
-        force_cond = lead_cand && (!lead_set_ok || (op_time && frame_errored));
+        force_cond = lead_cand && (!lead_set_ok || (op_time && !corr_done_now));
       end
     end
   end

@@ -55,9 +55,12 @@ module agr_path
   logic        in_lane4;
   logic        in_data;
   widx_t       in_widx;
+  logic  [7:0] in_ctrl_lanes;
+  // the frame length is read from the control lanes
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        in_term;
   logic  [2:0] in_term_lane;
-  logic  [7:0] in_ctrl_lanes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic        out_sof;
   logic        out_data;
@@ -180,8 +183,7 @@ module agr_path
       .i_in_data        (in_data),
       .i_in_lane4       (in_lane4),
       .i_in_widx        (in_widx),
-      .i_in_term        (in_term),
-      .i_in_term_lane   (in_term_lane),
+      .i_in_ctrl_lanes  (in_ctrl_lanes),
       .i_out_sof        (out_sof),
       .i_out_data       (out_data),
       .i_out_widx       (out_widx),
@@ -245,6 +247,7 @@ module agr_path
       .i_next       (line_r[4]),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
+      .i_last       (line_r[DEPTH]),
       .i_sof        (out_sof),
       .i_force_error(force_error),
       .o_word       (fcs_word)

@@ -171,6 +171,7 @@ module tb_agr_path;
     path_events_t                  exp_events         [$];
     int                            exp_origin_nonzero;
     shortint unsigned              exp_ts_seq         [$];
+    bit                            exp_ts_short       [$];
     tod_ns_t                       exp_ts_tod         [$];
     corr_t                         exp_ts_corr        [$];
     int                            frames;
@@ -397,6 +398,7 @@ module tb_agr_path;
       bit                     corr_en;
       bit                     insert_en;
       bit                     long_frame;
+      bit                     csum_lead;
       bit                     stop;
       bit                     wrote;
       bit                     corr_done;
@@ -471,7 +473,7 @@ module tb_agr_path;
           (frame.kind == KIND_IPV6 && frame.udp_extra >= 2);
       corr_en = cand && !lost && class_ok && (op_time || action.asym) && !refused;
       insert_en = cand && !lost && class_ok && !ingress && (op == OP_INSERT) && !refused;
-      long_frame = (length >= MIN_EDIT_FRAME);
+      long_frame = (length >= MIN_EDIT_FRAME) && !is_ctrl[MIN_EDIT_FRAME-1];
 
       // time operands
       if (ingress) begin
@@ -496,25 +498,20 @@ module tb_agr_path;
       origin_done    = 1'b0;
       flags_done     = 1'b0;
       origin_nonzero = 1'b0;
-      if (frame.kind == KIND_IPV4 && (corr_en || insert_en)) begin
+      // a non-zero UDP/IPv4 checksum reads the old flags and correctionField,
+      // so their span with four bytes more decides every edit
+      csum_lead      = (frame.kind == KIND_IPV4) && !frame.csum_zero;
+      if (csum_lead && (corr_en || insert_en)) begin
         if (!span_ok(
-                is_ctrl,
-                length,
-                long_frame,
-                corr_en ? ptp + 8 : ptp + 6,
-                corr_en ? ptp + 19 : ptp + 10
-            ) || (insert_en && !span_ok(
-                is_ctrl, length, long_frame, ptp + 6, ptp + 6
-            )) || (!frame.csum_zero && !span_ok(
+                is_ctrl, length, long_frame, ptp + 6, ptp + 19
+            ) || !span_ok(
                 is_ctrl, length, long_frame, udp + 6, udp + 7
-            ))) begin
+            )) begin
           stop = 1'b1;
         end
       end
       if (insert_en && !stop) begin
-        if (frame.kind != KIND_IPV4 && !span_ok(
-                is_ctrl, length, long_frame, ptp + 6, ptp + 10
-            )) begin
+        if (!csum_lead && !span_ok(is_ctrl, length, long_frame, ptp + 6, ptp + 11)) begin
           stop = 1'b1;
         end else begin
           new_bytes[ptp+6] = new_bytes[ptp+6] & ~8'h02;
@@ -522,9 +519,7 @@ module tb_agr_path;
         end
       end
       if (corr_en && !stop) begin
-        if (frame.kind != KIND_IPV4 && !span_ok(
-                is_ctrl, length, long_frame, ptp + 8, ptp + 19
-            )) begin
+        if (!csum_lead && !span_ok(is_ctrl, length, long_frame, ptp + 8, ptp + 19)) begin
           stop = 1'b1;
         end else begin
           for (int index = 0; index < 8; index++)
@@ -583,11 +578,13 @@ module tb_agr_path;
       // counting and the error character
       if (lost) begin
         errored     = cand;
-        force_error = ingress && cand;
+        force_error = ingress && cand && !frame.no_term;
       end else begin
-        errored = cand && (!settings_valid || (nonzero && (refused || stop || frame.no_term ||
-            (corr_en && !corr_done) || (insert_en && !origin_done) || origin_nonzero)));
-        force_error = ingress && cand && !frame.no_term && (!settings_valid || (op_time && errored));
+        errored = cand && (!settings_valid || (nonzero && (refused || !long_frame || stop ||
+            frame.no_term || (corr_en && !corr_done) || (insert_en && !origin_done) ||
+            origin_nonzero)));
+        force_error = ingress && cand && !frame.no_term && (!settings_valid ||
+            (op_time && !corr_done));
       end
       event_exp = '0;
       if (errored) event_exp.errored = 1'b1;
@@ -605,9 +602,11 @@ module tb_agr_path;
       if (origin_nonzero) exp_origin_nonzero++;
 
       // queue entries
+      // the tag of a frame that ends ahead of sequenceId is not specified
       if (cand && !lost && action.enqueue && settings_valid && !malformed &&
           (!ingress || time_valid)) begin
-        exp_ts_seq.push_back({old_bytes[ptp+30], old_bytes[ptp+31]});
+        exp_ts_short.push_back(length <= ptp + 31);
+        exp_ts_seq.push_back((length > ptp + 31) ? {old_bytes[ptp+30], old_bytes[ptp+31]} : 16'h0);
         exp_ts_tod.push_back(tod_op);
         exp_ts_corr.push_back(operand);
       end
@@ -866,6 +865,86 @@ module tb_agr_path;
     frame.error_at = 42 + 12;
     tx.send(frame);
 
+    // control character in the last guard byte after flagField of an insert,
+    // both lanes
+    for (int upper = 0; upper < 2; upper++) begin
+      frame          = frame_default();
+      frame.msg_type = 1;
+      frame.two_step = 1'b1;
+      frame.lane4    = upper[0];
+      frame.error_at = 14 + 11;
+      tx.send(frame);
+    end
+
+    // A UDP/IPv4 checksum reads the old flags and correctionField, so a
+    // control character there or in the four bytes after cancels every edit.
+    // A zero checksum leaves the fields to their own guards.
+    for (int zero = 0; zero < 2; zero++) begin
+      frame           = frame_default();
+      frame.kind      = KIND_IPV4;
+      frame.csum_zero = zero[0];
+      frame.error_at  = 42 + 6;
+      tx.send(frame);
+      for (int offset = 11; offset <= 15; offset += 4) begin
+        frame           = frame_default();
+        frame.kind      = KIND_IPV4;
+        frame.csum_zero = zero[0];
+        frame.msg_type  = 1;
+        frame.two_step  = 1'b1;
+        frame.error_at  = 42 + offset;
+        tx.send(frame);
+      end
+    end
+
+    // queue-only runts are errored, a long one is skipped, and a zero action
+    // is not counted even when a start ends the frame
+    begin
+      path_settings_t saved;
+      saved = tx.settings;
+      tx.idle_words(10);
+      tx.settings = make_settings(act(1, OP_ADD, 1), act(1, OP_PASS, 0), act(0, OP_PASS, 0),
+                                  act(1, OP_PASS, 0));
+      tx.idle_words(10);
+      frame          = frame_default();
+      frame.msg_type = 1;
+      frame.min_len  = 0;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 1;
+      frame.min_len  = 0;
+      frame.carried  = 36;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 1;
+      frame.cut_len  = 40;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 1;
+      frame.lane4    = 1'b1;
+      frame.error_at = 63;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 1;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 2;
+      frame.min_len  = 0;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 2;
+      frame.no_term  = 1'b1;
+      tx.send(frame);
+      frame          = frame_default();
+      frame.msg_type = 1;
+      frame.no_term  = 1'b1;
+      tx.send(frame);
+      frame = frame_default();
+      tx.send(frame);
+      tx.idle_words(10);
+      tx.settings = saved;
+      tx.idle_words(10);
+    end
+
     // terminate inside correctionField of a long frame
     frame         = frame_default();
     frame.kind    = KIND_IPV4;
@@ -1048,6 +1127,37 @@ module tb_agr_path;
       rx.idle_words(4);
     end
 
+    // ingress actions that need the time refuse while it is invalid, even
+    // with asymmetry, and asymmetry alone is still written
+    begin
+      path_settings_t saved;
+      saved = rx.settings;
+      rx.idle_words(10);
+      rx.settings = make_settings(act(1, OP_SUB, 1), act(0, OP_PASS, 1), act(0, OP_ADD, 1),
+                                  act(1, OP_PASS, 1));
+      rx.time_valid = 1'b0;
+      rx.idle_words(10);
+      for (int index = 0; index < 4; index++) begin
+        frame          = frame_default();
+        frame.msg_type = index;
+        frame.lane4    = index[0];
+        rx.send(frame);
+      end
+      rx.idle_words(10);
+      rx.settings   = saved;
+      rx.time_valid = 1'b1;
+      rx.idle_words(10);
+    end
+
+    // UDP/IPv6 without a trailer is skipped and an add takes the error
+    // character
+    for (int index = 0; index < 2; index++) begin
+      frame          = frame_default();
+      frame.kind     = KIND_IPV6;
+      frame.msg_type = 2 * index;
+      rx.send(frame);
+    end
+
     // cut field and runt on ingress take the error character
     frame          = frame_default();
     frame.error_at = 14 + 10;
@@ -1143,9 +1253,12 @@ module tb_agr_path;
     end
     begin
       shortint unsigned seq;
+      bit               short_frame;
       tod_ns_t          tod_exp;
       corr_t            corr_exp;
-      seq      = stream.exp_ts_seq.pop_front();
+      short_frame = stream.exp_ts_short.pop_front();
+      seq         = stream.exp_ts_seq.pop_front();
+      if (short_frame) seq = desc.seq_id;
       tod_exp  = stream.exp_ts_tod.pop_front();
       corr_exp = stream.exp_ts_corr.pop_front();
       if (desc.seq_id != seq || (!stream.ingress && tod != tod_exp) ||
