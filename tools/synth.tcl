@@ -94,4 +94,5 @@ write_netlist $out/$top.v
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 5 > $out/timing.txt
+report_checks -path_count 400 -format end > $out/endpoints.txt
 report_check_types -violators > $out/checks.txt
