@@ -71,16 +71,43 @@ module agr_csum
     return '{sum: a ^ b ^ c, carry: {major[WORD_W-2:0], major[WORD_W-1]}};
   endfunction
 
+  // The end-around carry flips each bit whose lower bits are all ones, each
+  // bit by its own AND, so it adds no second carry chain.
   function automatic word_t ones_add(word_t a, word_t b);
-    logic [WORD_W:0] total;
+    logic  [WORD_W:0] total;
+    word_t            result;
     total = {1'b0, a} + {1'b0, b};
-    return total[WORD_W-1:0] + word_t'(total[WORD_W]);
+    for (int index = 0; index < WORD_W; index++) begin
+      result[index] = total[index] ^ (total[WORD_W] && &(total[WORD_W-1:0] | (word_t'('1) << index)));
+    end
+    return result;
   endfunction
 
   // network-order word in a slot of a line word
   function automatic word_t slot_word(logic [DATA_W-1:0] data, int slot);
     return {data[WORD_W*slot+:BYTE_W], data[WORD_W*slot+BYTE_W+:BYTE_W]};
   endfunction
+
+  // ==========================================================================
+  // Field enables
+  // ==========================================================================
+  // The enables are taken a cycle late, since they settle at the end of a deep
+  // action decode. They hold for the frame from well before the first step.
+  logic corr_en_r;
+  logic flags_clr_r;
+  logic origin_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      corr_en_r   <= 1'b0;
+      flags_clr_r <= 1'b0;
+      origin_en_r <= 1'b0;
+    end else begin
+      corr_en_r   <= i_corr_en;
+      flags_clr_r <= i_flags_clr;
+      origin_en_r <= i_origin_en;
+    end
+  end
 
   // ==========================================================================
   // Schedule
@@ -107,7 +134,7 @@ module agr_csum
 
   assign is_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
   assign is_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
-  assign active = (is_ipv4 || is_ipv6) && (i_corr_en || i_flags_clr || i_origin_en);
+  assign active = (is_ipv4 || is_ipv6) && (corr_en_r || flags_clr_r || origin_en_r);
   assign leaving = active && i_out_data && !i_out_sof;
 
   // word indices of R1 and of the field ends, counted like i_out_widx
@@ -172,19 +199,19 @@ module agr_csum
   // trailer that sums to zero is encoded.
   always_comb begin
     flags_term = '0;
-    if (i_flags_clr || i_origin_en) begin
-      flags_term = i_flags_clr && old_two_step ? FLAGS_CLEAR_TERM : '1;
+    if (flags_clr_r || origin_en_r) begin
+      flags_term = flags_clr_r && old_two_step ? FLAGS_CLEAR_TERM : '1;
     end
   end
 
   always_comb begin
-    line_en = origin_step ? i_origin_en : i_corr_en;
+    line_en = origin_step ? origin_en_r : corr_en_r;
     if (is_ipv4) old_terms[0] = ~old_csum;
     else old_terms[0] = origin_step ? sum_r : '0;
     for (int index = 0; index < SLOTS; index++) begin
       old_terms[index+1] = line_en ? ~old_line[index] : '0;
     end
-    if (origin_step) old_terms[OLD_TERMS-1] = i_origin_en ? ~old_extra : '0;
+    if (origin_step) old_terms[OLD_TERMS-1] = origin_en_r ? ~old_extra : '0;
     else old_terms[OLD_TERMS-1] = flags_term;
   end
 
@@ -214,10 +241,10 @@ module agr_csum
 
   always_comb begin
     for (int index = 0; index < CORR_WORDS; index++) begin
-      new_terms[index] = i_corr_en ? i_corr_new[WORD_W*index+:WORD_W] : '0;
+      new_terms[index] = corr_en_r ? i_corr_new[WORD_W*index+:WORD_W] : '0;
     end
     for (int index = 0; index < ORIGIN_WORDS; index++) begin
-      new_terms[CORR_WORDS+index] = i_origin_en ? origin_bits[WORD_W*index+:WORD_W] : '0;
+      new_terms[CORR_WORDS+index] = origin_en_r ? origin_bits[WORD_W*index+:WORD_W] : '0;
     end
     new_terms[NEW_TERMS-1] = sum_r;
   end
@@ -293,6 +320,10 @@ module agr_csum
   assert property (write_r |-> i_out_data &&
       ({1'b0, i_out_widx} == trailer_widx || {1'b0, i_out_widx} == trailer_next_widx));
   assert property (write_r && is_ipv4 |-> {1'b0, i_out_widx} == trailer_widx);
+
+  // the late enables match the current ones at every step
+  assert property (field_step || origin_step || new_step_r || trailer_step |->
+      corr_en_r == i_corr_en && flags_clr_r == i_flags_clr && origin_en_r == i_origin_en);
 
   // one step a cycle, each once a frame
   assert property ($onehot0({field_step, origin_step, new_step_r, trailer_step}));

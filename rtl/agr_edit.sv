@@ -6,57 +6,60 @@ module agr_edit
 #(
     parameter bit INGRESS = 1'b0
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // delay line
-    input  gmii_word_t     [      5:1] i_line,
+    input  gmii_word_t     [       5:1] i_line,
     // input side tracker
-    input  logic                       i_in_sof,
-    input  logic                       i_in_data,
-    input  logic                       i_in_lane4,
-    input  widx_t                      i_in_widx,
-    input  logic           [LANES-1:0] i_in_ctrl_lanes,
+    input  logic                        i_in_sof,
+    input  logic                        i_in_data,
+    input  logic                        i_in_lane4,
+    input  widx_t                       i_in_widx,
+    input  logic           [ LANES-1:0] i_in_ctrl_lanes,
     // R5 tracker
-    input  logic                       i_out_sof,
-    input  logic                       i_out_data,
-    input  widx_t                      i_out_widx,
-    input  logic                       i_out_term,
+    input  logic                        i_out_sof,
+    input  logic                        i_out_data,
+    input  widx_t                       i_out_widx,
+    input  logic                        i_out_term,
     // parser
-    input  frame_desc_t                i_desc,
-    input  logic                       i_hdr_valid,
-    input  logic                       i_tag_valid,
+    input  frame_desc_t                 i_desc,
+    input  logic                        i_hdr_valid,
+    input  logic                        i_tag_valid,
     // settings and time
-    input  path_settings_t             i_settings,
-    input  logic                       i_settings_valid,
-    input  logic                       i_time_valid,
+    input  path_settings_t              i_settings,
+    input  logic                        i_settings_valid,
+    input  logic                        i_time_valid,
     // operands
-    output logic                       o_sample,
-    input  corr_t                      i_op_a,
-    input  corr_t                      i_op_b,
-    input  corr_t                      i_corr_held,
-    input  tod_ns_t                    i_tod_op,
-    output logic                       o_corr_load,
-    output corr_t                      o_corr_value,
+    output logic                        o_sample,
+    output latency_t                    o_latency,
+    input  corr_t                       i_op_a,
+    input  corr_t                       i_op_b,
+    input  corr_t                       i_corr_held,
+    input  tod_ns_t                     i_tod_op,
+    output logic                        o_corr_load,
+    output corr_t                       o_corr_value,
     // checksum unit
-    output frame_desc_t                o_csum_desc,
-    output logic                       o_corr_en,
-    output logic                       o_flags_clr,
-    output logic                       o_origin_en,
-    output logic                       o_cancel,
-    input  logic                       i_csum_write,
-    input  logic           [     15:0] i_csum_value,
+    output frame_desc_t                 o_csum_desc,
+    output logic                        o_corr_en,
+    output logic                        o_flags_clr,
+    output logic                        o_origin_en,
+    output logic                        o_cancel,
+    input  logic                        i_csum_write,
+    input  logic           [      15:0] i_csum_value,
     // FCS unit
-    output gmii_word_t                 o_edit,
-    output logic           [LANES-1:0] o_edit_mask,
-    output logic                       o_force_error,
+    output gmii_word_t                  o_edit,
+    output logic           [ LANES-1:0] o_edit_mask,
+    output logic           [DATA_W-1:0] o_direct,
+    output logic           [ LANES-1:0] o_direct_mask,
+    output logic                        o_force_error,
     // counters and queue
-    output path_events_t               o_events,
-    output logic                       o_origin_nonzero,
-    output logic                       o_ts_valid,
-    output frame_desc_t                o_ts_desc,
+    output path_events_t                o_events,
+    output logic                        o_origin_nonzero,
+    output logic                        o_ts_valid,
+    output frame_desc_t                 o_ts_desc,
     // path checks
-    output logic                       o_corr_write,
-    output logic                       o_lead_superseded
+    output logic                        o_corr_write,
+    output logic                        o_lead_superseded
 );
 
   // ==========================================================================
@@ -164,8 +167,9 @@ module agr_edit
   logic           set_ok_r;
   logic           time_ok_r;
 
-  assign sample   = INGRESS ? i_in_sof : r6_sof_r;
-  assign o_sample = sample;
+  assign sample    = INGRESS ? i_in_sof : r6_sof_r;
+  assign o_sample  = sample;
+  assign o_latency = set_r.latency;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -464,9 +468,25 @@ module agr_edit
   logic               compute_udp;
   logic               corr_loaded_r;
 
+  // The action and field place are taken a cycle late, since they settle at
+  // the end of the frame decode. They hold for the frame by the first add.
+  logic               add_time_r;
+  logic               add_sub_r;
+  logic               add_asym_r;
+  logic               add_udp_r;
+  logic  [       2:0] add_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    add_time_r <= op_time;
+    add_sub_r  <= op_sub;
+    add_asym_r <= lead_action.asym;
+    add_udp_r  <= class_udp;
+    add_lane_r <= corr_lane;
+  end
+
   always_comb begin
-    if (class_udp) begin
-      window_low  = (corr_lane == '0) ? i_line[1].data : word_r2.data;
+    if (add_udp_r) begin
+      window_low  = (add_lane_r == '0) ? i_line[1].data : word_r2.data;
       window_high = i_line[1].data;
     end else begin
       window_low  = word_r5.data;
@@ -474,16 +494,16 @@ module agr_edit
     end
   end
 
-  assign old_lanes = DATA_W'({window_high, window_low} >> (BYTE_W * corr_lane));
+  assign old_lanes = DATA_W'({window_high, window_low} >> (BYTE_W * add_lane_r));
   assign old_corr  = swap_bytes(old_lanes);
 
-  assign asym_neg  = !INGRESS && lead_action.asym;
+  assign asym_neg  = !INGRESS && add_asym_r;
 
   always_comb begin
-    term_a    = op_time ? (op_sub ? ~i_op_a : i_op_a) : '0;
-    term_b    = op_time ? (op_sub ? ~i_op_b : i_op_b) : '0;
+    term_a    = add_time_r ? (add_sub_r ? ~i_op_a : i_op_a) : '0;
+    term_b    = add_time_r ? (add_sub_r ? ~i_op_b : i_op_b) : '0;
     term_asym = '0;
-    if (lead_action.asym) begin
+    if (add_asym_r) begin
       term_asym = {{(CORR_W - ASYM_W) {set_r.asym[ASYM_W-1]}}, set_r.asym};
       if (asym_neg) term_asym = ~term_asym;
     end
@@ -492,7 +512,7 @@ module agr_edit
       (old_corr[CORR_W-2:0] & term_a[CORR_W-2:0]) |
                 (old_corr[CORR_W-2:0] & term_b[CORR_W-2:0]) |
                 (term_a[CORR_W-2:0] & term_b[CORR_W-2:0]),
-      op_sub
+      add_sub_r
     };
     sum_2 = sum_1 ^ carry_1 ^ term_asym;
     carry_2 = {
@@ -501,7 +521,7 @@ module agr_edit
                 (carry_1[CORR_W-2:0] & term_asym[CORR_W-2:0]),
       asym_neg
     };
-    corr_sum = sum_2 + carry_2 + CORR_W'(op_sub);
+    corr_sum = sum_2 + carry_2 + CORR_W'(add_sub_r);
   end
 
   // L2 adds as the first correction word leaves R5. UDP adds when the last
@@ -518,6 +538,8 @@ module agr_edit
   // ==========================================================================
   logic   [  DATA_W-1:0] corr_source;
   logic   [  DATA_W-1:0] corr_lanes;
+  logic   [  DATA_W-1:0] direct_source;
+  lanes_t                direct_mask;
   logic   [ORIGIN_W-1:0] origin_value;
   logic   [2*DATA_W-1:0] origin_lanes;
   logic                  place_corr;
@@ -532,8 +554,17 @@ module agr_edit
   lanes_t                origin_mask;
   lanes_t                csum_mask;
 
-  assign corr_source  = swap_bytes(compute_l2 ? corr_sum : i_corr_held);
-  assign corr_lanes   = DATA_W'({corr_source, corr_source} << (BYTE_W * corr_lane) >> DATA_W);
+  assign corr_source = swap_bytes(i_corr_held);
+  assign corr_lanes = DATA_W'({corr_source, corr_source} << (BYTE_W * corr_lane) >> DATA_W);
+
+  // The L2 sum of this cycle bypasses the FCS unit and joins R6 behind it,
+  // so the adder never feeds the FCS fold. It never shares a word with the
+  // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
+  // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
+  assign direct_source = swap_bytes(corr_sum);
+  assign direct_mask = (place_corr && compute_l2) ? corr_mask : '0;
+  assign o_direct = corr_lane[2] ? direct_source << (BYTE_W * 6) : direct_source << (BYTE_W * 2);
+  assign o_direct_mask = direct_mask;
 
   assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
 
@@ -579,7 +610,7 @@ module agr_edit
             (csum_first_here && (lane == int'(lead_desc.csum_off[2:0]))) ?
             i_csum_value[15:8] : i_csum_value[7:0];
       end
-      if (corr_mask[lane]) begin
+      if (corr_mask[lane] && !direct_mask[lane]) begin
         o_edit.data[BYTE_W*lane+:BYTE_W] = corr_lanes[BYTE_W*lane+:BYTE_W];
       end
       if (origin_mask[lane]) begin
@@ -803,7 +834,7 @@ module agr_edit
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_desc.domain, i_desc.seq_id, i_desc.csum_zero, set_r.latency,
+  assign unused_inputs = ^{i_desc.domain, i_desc.seq_id, i_desc.csum_zero,
       in_ts_done_r, lead_tag, corr_last_pos[2:0], origin_pos, flags_pos};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -833,6 +864,16 @@ module agr_edit
     a_operands_ready :
     assert property (o_corr_load |-> lead_age_r >= age_t'(2));
   end
+
+  // the direct sum starts at lane 6 or 2
+  a_direct_lanes :
+  assert property (direct_mask != '0 |-> corr_lane[1:0] == 2'd2 && !class_udp);
+
+  // the late action and field place match the current ones at the add
+  a_add_settled :
+  assert property (o_corr_load |-> add_time_r == op_time && add_sub_r == op_sub &&
+                   add_asym_r == lead_action.asym && add_udp_r == class_udp &&
+                   add_lane_r == corr_lane);
 
   // the second correction word always follows a loaded value
   a_corr_next_loaded :

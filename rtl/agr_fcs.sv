@@ -265,8 +265,24 @@ module agr_fcs
   assert property (i_edit.ctrl == i_old.ctrl);
   assert property (((i_edit.data ^ i_old.data) & ~edit_bits) == '0);
 
-  // R6 holds the edited bytes of the word before
-  assert property ($past(i_rst_n) |-> last_new == ($past(i_edit.data) & lane_bits(mask_r)));
+  // R6 holds the word built here, except on edited lanes
+  assert property ($past(
+      i_rst_n
+  ) |-> ((i_last.data ^ $past(
+      o_word.data
+  )) & ~lane_bits(
+      mask_r
+  )) == '0);
+
+  // An edited lane may take its new byte behind this unit, on its way to R6.
+  // Such a lane passed here unedited and outside the FCS.
+  assert property ($past(
+      i_rst_n
+  ) |-> ((i_last.data ^ $past(
+      o_word.data
+  )) & $past(
+      flip_bits | (i_edit.data ^ i_old.data)
+  )) == '0);
 
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~lanes_before) == '0);

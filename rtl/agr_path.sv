@@ -30,8 +30,11 @@ module agr_path
   // ==========================================================================
   // Delay line
   // ==========================================================================
-  gmii_word_t [DEPTH:1] line_r;
-  gmii_word_t           fcs_word;
+  gmii_word_t [   DEPTH:1] line_r;
+  gmii_word_t              fcs_word;
+  gmii_word_t              last_nxt;
+  logic       [DATA_W-1:0] direct;
+  logic       [ LANES-1:0] direct_mask;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -41,11 +44,19 @@ module agr_path
       for (int stage = 2; stage < DEPTH; stage++) begin
         line_r[stage] <= line_r[stage-1];
       end
-      line_r[DEPTH] <= fcs_word;
+      line_r[DEPTH] <= last_nxt;
     end
   end
 
   assign o_word = line_r[DEPTH];
+
+  // L2 correction bytes added in this cycle
+  always_comb begin
+    last_nxt = fcs_word;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (direct_mask[lane]) last_nxt.data[8*lane+:8] = direct[8*lane+:8];
+    end
+  end
 
   // ==========================================================================
   // Stream trackers
@@ -135,6 +146,12 @@ module agr_path
   corr_t   op_b;
   corr_t   corr_held;
   tod_ns_t tod_op;
+  latency_t latency;
+  latency_t held_latency;
+
+  // Egress adds the latency a cycle after its sample and reads the held
+  // setting. Ingress adds it at the sample, before the setting is held.
+  assign latency = INGRESS ? i_settings.latency : held_latency;
 
   agr_tscalc #(
       .INGRESS(INGRESS)
@@ -145,7 +162,7 @@ module agr_path
       .i_corr_time (i_corr_time),
       .i_tod       (i_tod),
       .i_hint      (i_hint),
-      .i_latency   (i_settings.latency),
+      .i_latency   (latency),
       .i_corr_load (corr_load),
       .i_corr_value(corr_value),
       .o_op_a      (op_a),
@@ -195,6 +212,7 @@ module agr_path
       .i_settings_valid (i_settings_valid),
       .i_time_valid     (i_time_valid),
       .o_sample         (sample),
+      .o_latency        (held_latency),
       .i_op_a           (op_a),
       .i_op_b           (op_b),
       .i_corr_held      (corr_held),
@@ -210,6 +228,8 @@ module agr_path
       .i_csum_value     (csum_value),
       .o_edit           (edit_word),
       .o_edit_mask      (edit_mask),
+      .o_direct         (direct),
+      .o_direct_mask    (direct_mask),
       .o_force_error    (force_error),
       .o_events         (o_events),
       .o_origin_nonzero (o_origin_nonzero),
@@ -280,7 +300,7 @@ module agr_path
 
   always_ff @(posedge i_clk) begin
     last_r5    <= line_r[5];
-    last_edit  <= fcs_word;
+    last_edit  <= last_nxt;
     last_data  <= out_data;
     last_force <= force_error;
   end
@@ -296,6 +316,10 @@ module agr_path
   // fixed latency, R6 being the edited R5 of the cycle before
   a_fixed_latency :
   assert property (o_word == last_edit);
+
+  // the word of a direct sum holds no FCS byte
+  a_direct_no_fcs :
+  assert property (direct_mask != '0 |-> fcs_word == edit_word);
 
   // words outside frame data leave exactly as they entered
   a_outside_unchanged :

@@ -64,12 +64,26 @@ module agr_tscalc
     end
   end
 
+  // The hint is taken off the low half, and the high half picks its value
+  // with or without the borrow, so no carry runs through all 64 bits.
+  logic  [  CORR_W/2:0] low_diff;
+  logic  [CORR_W/2-1:0] high_less;
+  corr_t                hint_diff;
+
+  assign low_diff = {1'b0, op_a_r[CORR_W/2-1:0]} - (CORR_W / 2 + 1)'(hint_r);
+  assign high_less = op_a_r[CORR_W-1:CORR_W/2] - 1'b1;
+  assign hint_diff = {
+    low_diff[CORR_W/2] ? high_less : op_a_r[CORR_W-1:CORR_W/2], low_diff[CORR_W/2-1:0]
+  };
+
+  // Egress takes R alone at the sample and adds L a cycle later, because the
+  // counter is shared by every port. Ingress takes F - L at once.
   always_comb begin
     op_a_nxt = op_a_r;
     if (i_sample) begin
-      op_a_nxt = INGRESS ? i_corr_time - CORR_W'(i_latency) : i_corr_time + CORR_W'(i_latency);
-    end else if (INGRESS && sample_d1_r) begin
-      op_a_nxt = op_a_r - CORR_W'(hint_r);
+      op_a_nxt = INGRESS ? i_corr_time - CORR_W'(i_latency) : i_corr_time;
+    end else if (sample_d1_r) begin
+      op_a_nxt = INGRESS ? hint_diff : op_a_r + CORR_W'(i_latency);
     end else if (!INGRESS && i_corr_load) begin
       op_a_nxt = i_corr_value;
     end
@@ -121,7 +135,7 @@ module agr_tscalc
     nsec_t               nsec_sum;
     logic  [   NSEC_W:0] nsec_wrap;
 
-    // frac + L + H + 1/2 ns, taken in two adds around the hint register
+    // frac + 1/2 ns at the sample, then L, then H
     assign carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(hint_r)) >> FRAC_HI_W);
 
     // sum and sum minus 10^9 side by side, so one add sets the cycle
@@ -132,7 +146,9 @@ module agr_tscalc
       if (i_sample) begin
         sec_r   <= i_tod.sec;
         nsec_r  <= i_tod.nsec;
-        round_r <= ROUND_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + ROUND_W'(i_latency) + HALF_NS;
+        round_r <= ROUND_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_NS;
+      end else if (sample_d1_r) begin
+        round_r <= round_r + ROUND_W'(i_latency);
       end else if (sample_d2_r) begin
         round_r <= ROUND_W'(carry);
       end else if (sample_d3_r) begin
