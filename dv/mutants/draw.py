@@ -232,6 +232,12 @@ def read_table():
     return list(csv.DictReader(lines))
 
 
+def remove_rows(ids):
+    kept = [line for line in TABLE.read_text(encoding="utf-8").splitlines(keepends=True)
+            if line.split(",", 1)[0] not in ids]
+    TABLE.write_text("".join(kept), encoding="utf-8")
+
+
 def next_id(rows):
     numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row["id"])]
     return max(numbers, default=0) + 1
@@ -246,6 +252,9 @@ def main():
                         "(default half, rounded up)")
     parser.add_argument("--files", nargs="+", help="RTL files of the unit (default rtl/UNIT.sv)")
     parser.add_argument("--seed", help="text that seeds the draw (default the unit name)")
+    parser.add_argument("--replace", nargs="+", metavar="ID",
+                        help="rows of this unit whose line is gone; they leave the table and the "
+                        "same number of new rows is drawn")
     args = parser.parse_args()
 
     files = [Path(name) for name in (args.files or [f"rtl/{args.unit}.sv"])]
@@ -253,7 +262,21 @@ def main():
     control_wanted = (args.count + 1) // 2 if args.control is None else args.control
 
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
+    taken = set()
+    if args.replace:
+        leaving = [row for row in rows if row["id"] in args.replace]
+        if len(leaving) != len(args.replace) or any(row["unit"] != args.unit for row in leaving):
+            sys.exit(f"draw: {' '.join(args.replace)} are not all rows of {args.unit}")
+        for row in leaving:
+            text = Path(row["file"]).read_text(encoding="utf-8") if Path(row["file"]).is_file() else ""
+            if any(line.strip() == row["old"] for line in text.splitlines()):
+                sys.exit(f"draw: the line of {row['id']} is still there; only a gone line leaves")
+        args.count = len(leaving)
+        seed = f"{seed}:{'/'.join(args.replace)}"
+        remove_rows(args.replace)
+        rows = read_table()
+        taken = {(row["file"], row["old"]) for row in rows}
+    elif any(row["unit"] == args.unit for row in rows):
         sys.exit(f"draw: {args.unit} already has rows in {TABLE}; a unit is drawn once")
 
     # candidate lines, one per row of the shuf input
@@ -262,6 +285,8 @@ def main():
         if not path.is_file():
             sys.exit(f"draw: {path} is missing")
         for number, text in logic_lines(path):
+            if (str(path), text.strip()) in taken:
+                continue
             choice = choose_operator(seed, path, number, text)
             if choice:
                 candidates[f"{path}:{number}"] = (path, number, text, choice)

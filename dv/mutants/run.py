@@ -52,7 +52,11 @@ def apply_mutant(root, row):
     lines = path.read_text(encoding="utf-8").split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return f"line {row['line']} no longer reads '{row['old']}'"
+        # the drawn line may have moved with later edits: take the nearest copy
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return f"line {row['line']} no longer reads '{row['old']}'"
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines), encoding="utf-8")
