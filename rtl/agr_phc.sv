@@ -30,6 +30,8 @@ module agr_phc
   localparam int SLEW_TOTAL_W = 32;
   localparam int SLEW_RATE_W = 31;
   localparam int SLEW_MAG_W = SLEW_TOTAL_W + FRAC_W;
+  localparam int SLEW_LOW_W = SLEW_MAG_W / 2;
+  localparam int SLEW_HIGH_W = SLEW_MAG_W - SLEW_LOW_W;
   localparam int GRAY_W = 12;
   localparam int RES_GRAY_LSB = 18;
   localparam int GRAY_LSB = RES_HIDDEN_W + RES_GRAY_LSB;
@@ -44,6 +46,14 @@ module agr_phc
   localparam logic [SUM_W-1:0] SUM_MINUS_ONE = -SUM_SECOND;
   localparam logic [SUM_W-1:0] SUM_MINUS_TWO = -(SUM_SECOND << 1);
 
+  // The slew term enters as an offset 32-bit value, so its sign fans out to
+  // one bit and the carry-in instead of the whole sign extension.
+  localparam logic [SUM_W-1:0] SLEW_OFFSET = -(SUM_W'(1) << 31);
+  localparam logic [SUM_W-1:0] KEEP_PLAIN = SLEW_OFFSET;
+  localparam logic [SUM_W-1:0] KEEP_FOLD = SUM_MINUS_ONE + SLEW_OFFSET;
+  localparam logic [SUM_W-1:0] WRAP_PLAIN = SUM_MINUS_ONE + SLEW_OFFSET;
+  localparam logic [SUM_W-1:0] WRAP_FOLD = SUM_MINUS_TWO + SLEW_OFFSET;
+
   // Step nanoseconds at or above this fold into the next second, so the
   // update sum stays inside (-512 ns, 2 s).
   localparam logic [NSEC_W-1:0] FOLD_NSEC = NSEC_PER_SEC - 30'd256;
@@ -51,6 +61,11 @@ module agr_phc
   // A negative sum is above -512 ns and 10^9 is a multiple of 512, so the
   // borrow result keeps the low nine bits and takes fixed upper bits.
   localparam logic [NSEC_W-1:0] BORROW_NSEC = NSEC_PER_SEC - 30'd512;
+
+  // The keep and wrap biases differ by whole seconds, multiples of 2^41, so
+  // both sums share their low bits and one carry out of them.
+  localparam int SHARED_W = FRAC_W + BORROW_W;
+  localparam int UPPER_W = SUM_W - SHARED_W;
 
   // ==========================================================================
   // Register map
@@ -78,7 +93,8 @@ module agr_phc
   typedef enum logic [1:0] {
     JUMP_IDLE  = 2'd0,
     JUMP_WAIT  = 2'd1,
-    JUMP_ARMED = 2'd2
+    JUMP_ARMED = 2'd2,
+    JUMP_FIRE  = 2'd3
   } jump_state_e;
 
   // ==========================================================================
@@ -98,11 +114,12 @@ module agr_phc
   logic [SLEW_RATE_W-1:0] slew_rate_r, slew_rate_nxt;
   logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
   logic slew_neg_r, slew_neg_nxt;
-  logic slew_big_r, slew_big_nxt;
+  logic [SLEW_RATE_W-1:0] slew_term_r, slew_term_nxt;
 
   jump_state_e jump_state_r, jump_state_nxt;
   logic jump_load_r, jump_load_nxt;
-  logic jump_fold_r, jump_fold_nxt;
+  logic fire_step_r, fire_step_nxt;
+  logic fire_fold_r, fire_fold_nxt;
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
   logic step_pulse_r;
@@ -235,20 +252,23 @@ module agr_phc
   // ==========================================================================
   // Load and step scheduling
   // ==========================================================================
+  // The load or step is decided a cycle before its edge, once the hold count
+  // is about to reach zero, so the step operand and its select leave
+  // flip-flops.
   logic jump_fire;
   logic fire_load;
-  logic fire_step;
-  logic fire_fold;
+  logic fire_soon;
 
-  assign jump_fire = (jump_state_r == JUMP_ARMED) && (hold_r == '0);
+  assign jump_fire = jump_state_r == JUMP_FIRE;
   assign fire_load = jump_fire & jump_load_r;
-  assign fire_step = jump_fire & ~jump_load_r;
-  assign fire_fold = fire_step & jump_fold_r;
+  assign fire_soon = ((jump_state_r == JUMP_WAIT) | (jump_state_r == JUMP_ARMED))
+      & (hold_r[HOLD_W-1:1] == '0);
+  assign fire_step_nxt = fire_soon & ~jump_load_r;
+  assign fire_fold_nxt = fire_step_nxt & (shadow_nsec_r >= FOLD_NSEC);
 
   always_comb begin
     jump_state_nxt = jump_state_r;
     jump_load_nxt  = jump_load_r;
-    jump_fold_nxt  = jump_fold_r;
     case (jump_state_r)
       JUMP_IDLE: begin
         if (do_jump) begin
@@ -256,16 +276,11 @@ module agr_phc
           jump_load_nxt  = cmd[CMD_LOAD];
         end
       end
-      JUMP_WAIT: begin
-        jump_state_nxt = JUMP_ARMED;
-        jump_fold_nxt  = shadow_nsec_r >= FOLD_NSEC;
+      JUMP_WAIT, JUMP_ARMED: begin
+        jump_state_nxt = fire_soon ? JUMP_FIRE : JUMP_ARMED;
       end
-      JUMP_ARMED: begin
-        if (jump_fire) begin
-          jump_state_nxt = JUMP_IDLE;
-        end
-      end
-      default: jump_state_nxt = JUMP_IDLE;
+      JUMP_FIRE: jump_state_nxt = JUMP_IDLE;
+      default:   jump_state_nxt = JUMP_IDLE;
     endcase
   end
 
@@ -283,37 +298,83 @@ module agr_phc
   // ==========================================================================
   // Slew
   // ==========================================================================
-  logic [SLEW_RATE_W-1:0] slew_amount;
-  logic [SLEW_RATE_W-1:0] rate_next;
+  // The amount of the next edge, min(remainder, rate) after this edge, is
+  // registered already inverted for a negative remainder. A rate write
+  // compares the remainder with the written data directly, so the access
+  // decode only picks the result.
   logic [SLEW_TOTAL_W-1:0] slew_total_abs;
-  logic [SLEW_TOTAL_W:0] rate_pair;
-  logic slew_mag_covers;
+  logic [SLEW_RATE_W-1:0] rate_written;
+  logic [SLEW_LOW_W-1:0] mag_low;
+  logic [SLEW_HIGH_W-1:0] mag_high;
+  logic [SLEW_LOW_W:0] mag_low_left;
+  logic mag_borrow;
+  logic [SLEW_HIGH_W-1:0] mag_high_left;
+  logic [SLEW_MAG_W-1:0] mag_left;
+  logic mag_high_set;
+  logic [SLEW_LOW_W+1:0] write_mag;
+  logic [SLEW_LOW_W+1:0] write_amount;
+  logic [SLEW_LOW_W+1:0] write_rate;
+  logic [SLEW_LOW_W:0] write_majority;
+  logic [SLEW_LOW_W+1:0] write_sum;
+  logic [SLEW_LOW_W+1:0] write_carry;
+  logic [SLEW_LOW_W+1:0] write_diff;
+  logic covers_rate;
+  logic covers_written;
+  logic [SLEW_RATE_W-1:0] amount_kept;
+  logic [SLEW_RATE_W-1:0] amount_written;
+  logic [SLEW_RATE_W-1:0] slew_amount;
+  logic [SLEW_RATE_W-1:0] slew_amount_nxt;
 
-  assign slew_amount = slew_big_r ? slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0];
+  assign slew_amount = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
+
   assign slew_total_nxt = write_slew_total ? i_reg.wdata : slew_total_r;
-  assign slew_rate_nxt = write_slew_rate ? i_reg.wdata[SLEW_RATE_W-1:0] : slew_rate_r;
-  assign rate_next = slew_rate_nxt;
+  assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
+  assign slew_rate_nxt = write_slew_rate ? rate_written : slew_rate_r;
   assign slew_total_abs = slew_total_r[SLEW_TOTAL_W-1] ? -slew_total_r : slew_total_r;
 
-  // what is left after this edge still covers the next edge's rate
-  assign rate_pair = {1'b0, slew_rate_r} + {1'b0, rate_next};
-  assign slew_mag_covers = (slew_mag_r[SLEW_MAG_W-1:FRAC_W] != '0)
-      || ({1'b0, slew_mag_r[FRAC_W-1:0]} >= rate_pair);
+  // remainder after this edge, upper half by carry select
+  assign mag_low = slew_mag_r[SLEW_LOW_W-1:0];
+  assign mag_high = slew_mag_r[SLEW_MAG_W-1:SLEW_LOW_W];
+  assign mag_low_left = {1'b0, mag_low} - {2'b00, slew_amount};
+  assign mag_borrow = mag_low_left[SLEW_LOW_W];
+  assign mag_high_left = mag_borrow ? mag_high - 1'b1 : mag_high;
+  assign mag_left = {mag_high_left, mag_low_left[SLEW_LOW_W-1:0]};
+  assign mag_high_set = mag_high != '0;
+
+  // The amount equals the rate whenever the remainder reaches it, so the
+  // remainder left covers the same rate again exactly when it is twice that.
+  // Below the rate the remainder empties and the kept amount is zero.
+  assign covers_rate = mag_high_set || (mag_low >= {slew_rate_r, 1'b0});
+
+  // Remainder minus amount minus written rate, carry-saved. Each inversion
+  // owes a one, paid by the free carry bit and the carry-in.
+  assign write_mag = {2'b00, mag_low};
+  assign write_amount = ~{3'b000, slew_amount};
+  assign write_rate = ~{3'b000, rate_written};
+  assign write_sum = write_mag ^ write_amount ^ write_rate;
+  assign write_majority = (write_mag[SLEW_LOW_W:0] & write_amount[SLEW_LOW_W:0])
+      | (write_mag[SLEW_LOW_W:0] & write_rate[SLEW_LOW_W:0])
+      | (write_amount[SLEW_LOW_W:0] & write_rate[SLEW_LOW_W:0]);
+  assign write_carry = {write_majority, 1'b1};
+  assign write_diff = write_sum + write_carry + 1'b1;
+  assign covers_written = mag_high_set || !write_diff[SLEW_LOW_W+1];
+
+  assign amount_kept = covers_rate ? slew_rate_r : mag_left[SLEW_RATE_W-1:0];
+  assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
     slew_neg_nxt = slew_neg_r;
     if (do_slew) begin
       slew_mag_nxt = {slew_total_abs, {FRAC_W{1'b0}}};
       slew_neg_nxt = slew_total_r[SLEW_TOTAL_W-1];
-      slew_big_nxt = (slew_total_r != '0) || (rate_next == '0);
-    end else if (slew_big_r) begin
-      slew_mag_nxt = slew_mag_r - SLEW_MAG_W'(slew_rate_r);
-      slew_big_nxt = slew_mag_covers;
+      slew_amount_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
     end else begin
-      slew_mag_nxt = '0;
-      slew_big_nxt = rate_next == '0;
+      slew_mag_nxt = mag_left;
+      slew_amount_nxt = write_slew_rate ? amount_written : amount_kept;
     end
   end
+
+  assign slew_term_nxt = slew_amount_nxt ^ {SLEW_RATE_W{slew_neg_nxt}};
 
   // ==========================================================================
   // Time-of-day update
@@ -342,8 +403,12 @@ module agr_phc
   logic [SUM_W-1:0] second_carry;
   logic [SUM_W-1:0] keep_sum;
   logic [SUM_W-1:0] keep_carry;
+  // The wrap sum shares its low bits with the keep sum, so only its upper
+  // bits are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] wrap_sum;
   logic [SUM_W-1:0] wrap_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SUM_W-1:0] sum_keep;
   logic [SUM_W-1:0] sum_wrap;
   logic wrap_up;
@@ -352,10 +417,10 @@ module agr_phc
   // operands
   assign tod_term = {2'b00, tod_r.nsec, tod_r.frac};
   assign incr_term = SUM_W'(incr_r);
-  assign slew_term = SUM_W'(slew_amount) ^ {SUM_W{slew_neg_r}};
-  assign step_term = fire_step ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
-  assign keep_bias = fire_fold ? SUM_MINUS_ONE : '0;
-  assign wrap_bias = fire_fold ? SUM_MINUS_TWO : SUM_MINUS_ONE;
+  assign slew_term = SUM_W'({~slew_neg_r, slew_term_r});
+  assign step_term = fire_step_r ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
+  assign keep_bias = fire_fold_r ? KEEP_FOLD : KEEP_PLAIN;
+  assign wrap_bias = fire_fold_r ? WRAP_FOLD : WRAP_PLAIN;
 
   // carry-save tree, with the slew sign as the free carry bit
   assign first_sum = csa_sum(tod_term, incr_term, slew_term);
@@ -367,20 +432,63 @@ module agr_phc
   assign wrap_sum = csa_sum(second_sum, second_carry, wrap_bias);
   assign wrap_carry = csa_carry(second_sum, second_carry, wrap_bias);
 
-  // final adders
-  assign sum_keep = keep_sum + keep_carry;
-  assign sum_wrap = wrap_sum + wrap_carry;
+  // final adders, the upper part for both carries out of the shared part
+  function automatic logic [UPPER_W-1:0] upper_add(
+      input logic [UPPER_W-1:0] a, input logic [UPPER_W-1:0] b, input logic carry_in);
+    return UPPER_W'(({a, carry_in} + {b, carry_in}) >> 1);
+  endfunction
+
+  logic [SHARED_W:0] shared_total;
+  logic shared_carry;
+  logic [UPPER_W-1:0] keep_upper_plain;
+  logic [UPPER_W-1:0] keep_upper_carry;
+  logic [UPPER_W-1:0] wrap_upper_plain;
+  logic [UPPER_W-1:0] wrap_upper_carry;
+
+  assign shared_total = {1'b0, keep_sum[SHARED_W-1:0]} + {1'b0, keep_carry[SHARED_W-1:0]};
+  assign shared_carry = shared_total[SHARED_W];
+  assign keep_upper_plain = upper_add(
+      keep_sum[SUM_W-1:SHARED_W], keep_carry[SUM_W-1:SHARED_W], 1'b0
+  );
+  assign keep_upper_carry = upper_add(
+      keep_sum[SUM_W-1:SHARED_W], keep_carry[SUM_W-1:SHARED_W], 1'b1
+  );
+  assign wrap_upper_plain = upper_add(
+      wrap_sum[SUM_W-1:SHARED_W], wrap_carry[SUM_W-1:SHARED_W], 1'b0
+  );
+  assign wrap_upper_carry = upper_add(
+      wrap_sum[SUM_W-1:SHARED_W], wrap_carry[SUM_W-1:SHARED_W], 1'b1
+  );
+
+  assign sum_keep = {
+    shared_carry ? keep_upper_carry : keep_upper_plain, shared_total[SHARED_W-1:0]
+  };
+  assign sum_wrap = {
+    shared_carry ? wrap_upper_carry : wrap_upper_plain, shared_total[SHARED_W-1:0]
+  };
   assign wrap_up = ~sum_wrap[SUM_W-1];
   assign wrap_down = sum_keep[SUM_W-1];
 
-  // seconds
+  // Seconds for the three wrap outcomes are summed in parallel, each with
+  // the wrap as a constant third operand and the fold as the carry-in. The
+  // carry-save steps differ, so the three adders share no partial sum.
+  function automatic sec_t sec_add(input sec_t a, input sec_t b, input sec_t c,
+                                   input logic carry_in);
+    logic [SEC_W-2:0] carry;
+    carry = (a[SEC_W-2:0] & b[SEC_W-2:0]) | (a[SEC_W-2:0] & c[SEC_W-2:0])
+        | (b[SEC_W-2:0] & c[SEC_W-2:0]);
+    return SEC_W'(({a ^ b ^ c, carry_in} + {carry, 1'b0, carry_in}) >> 1);
+  endfunction
+
+  sec_t sec_step;
   sec_t sec_base;
   sec_t sec_up;
   sec_t sec_down;
 
-  assign sec_base = tod_r.sec + (fire_step ? shadow_sec_r : '0) + SEC_W'(fire_fold);
-  assign sec_up   = sec_base + 1'b1;
-  assign sec_down = sec_base - 1'b1;
+  assign sec_step = fire_step_r ? shadow_sec_r : '0;
+  assign sec_base = sec_add(tod_r.sec, sec_step, '0, fire_fold_r);
+  assign sec_up   = sec_add(tod_r.sec, sec_step, SEC_W'(1), fire_fold_r);
+  assign sec_down = sec_add(tod_r.sec, sec_step, '1, fire_fold_r);
 
   always_comb begin
     if (fire_load) begin
@@ -464,10 +572,11 @@ module agr_phc
       slew_rate_r   <= '0;
       slew_mag_r    <= '0;
       slew_neg_r    <= 1'b0;
-      slew_big_r    <= 1'b1;
+      slew_term_r   <= '0;
       jump_state_r  <= JUMP_IDLE;
       jump_load_r   <= 1'b0;
-      jump_fold_r   <= 1'b0;
+      fire_step_r   <= 1'b0;
+      fire_fold_r   <= 1'b0;
       hold_r        <= '0;
       epoch_gray_r  <= '0;
       step_pulse_r  <= 1'b0;
@@ -485,10 +594,11 @@ module agr_phc
       slew_rate_r   <= slew_rate_nxt;
       slew_mag_r    <= slew_mag_nxt;
       slew_neg_r    <= slew_neg_nxt;
-      slew_big_r    <= slew_big_nxt;
+      slew_term_r   <= slew_term_nxt;
       jump_state_r  <= jump_state_nxt;
       jump_load_r   <= jump_load_nxt;
-      jump_fold_r   <= jump_fold_nxt;
+      fire_step_r   <= fire_step_nxt;
+      fire_fold_r   <= fire_fold_nxt;
       hold_r        <= hold_nxt;
       epoch_gray_r  <= epoch_gray_nxt;
       step_pulse_r  <= jump_fire;
@@ -567,9 +677,15 @@ module agr_phc
   a_jump_spacing :
   assert property (jump_fire |=> !jump_fire [* JUMP_HOLD]);
   a_jump_wait :
-  assert property (jump_state_r == JUMP_WAIT |=> jump_state_r == JUMP_ARMED);
-  a_jump_state :
-  assert property (jump_state_r inside {JUMP_IDLE, JUMP_WAIT, JUMP_ARMED});
+  assert property (jump_state_r == JUMP_WAIT |=> jump_state_r inside {JUMP_ARMED, JUMP_FIRE});
+  a_jump_armed :
+  assert property (jump_state_r == JUMP_ARMED |-> hold_r != '0);
+  a_jump_fire_hold :
+  assert property (jump_fire |-> hold_r == '0);
+  a_fire_step :
+  assert property (fire_step_r == (jump_fire & ~jump_load_r));
+  a_fire_fold :
+  assert property (fire_fold_r |-> fire_step_r && shadow_nsec_r >= FOLD_NSEC);
   a_jump_nsec :
   assert property (jump_pending |-> shadow_nsec_r < NSEC_PER_SEC);
   a_shadow_sec_hold :
@@ -578,8 +694,9 @@ module agr_phc
   assert property (jump_pending |=> $stable(shadow_nsec_r));
 
   // slew
-  a_slew_big :
-  assert property (slew_big_r == (slew_mag_r >= SLEW_MAG_W'(slew_rate_r)));
+  a_slew_amount :
+  assert property (slew_amount == ((slew_mag_r >= SLEW_MAG_W'(slew_rate_r)) ?
+      slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0]));
   a_slew_shrinks :
   assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
 
