@@ -278,7 +278,14 @@ module agr_regs
         if (sel_phc) begin
           read_data = i_phc_rdata;
         end else if (sel_counter) begin
-          read_data = count_r[counter_port][counter_kind];
+          // selected by compare so that no index runs past the counter array
+          for (int port = 0; port < NUM_PORTS; port++) begin
+            for (int kind = 0; kind < COUNTER_KINDS; kind++) begin
+              if (32'(counter_port) == port && 32'(counter_kind) == kind) begin
+                read_data = count_r[port][kind];
+              end
+            end
+          end
         end else begin
           mapped = 1'b0;
         end
