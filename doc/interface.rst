@@ -299,7 +299,8 @@ bits are shown below.
      - Meaning
    * - 3
      - QUEUE
-     - Push the frame's timestamp into the two-step queue
+     - Push the frame's timestamp into the two-step queue. Only a frame counted as edited or skipped
+       pushes an entry
    * - 2:1
      - OP
      - 0 pass, 1 subtract, 2 add, 3 insert
