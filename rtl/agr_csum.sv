@@ -268,15 +268,23 @@ module agr_csum
   // The register holds the sum of the old words inverted and the new words,
   // which the trailer takes away, byte-swapped at an odd offset.
   logic  [DATA_W+BYTE_W-1:0] trailer_window;
+  logic  [              2:0] trailer_lane_r;
   word_t                     trailer_lanes;
   word_t                     trailer_old;
   word_t                     trailer_delta;
   word_t                     trailer_new;
 
+  // The trailer lane is taken from a copy made a cycle early. The descriptor
+  // reaches this unit through the hand-off select of the editor, too late to
+  // steer the lane select ahead of the trailer add.
+  always_ff @(posedge i_clk) begin
+    trailer_lane_r <= i_desc.csum_off[2:0];
+  end
+
   assign trailer_window = {i_line[LINE_TRAILER_NEXT].data[BYTE_W-1:0], i_line[LINE_TRAILER].data};
-  assign trailer_lanes = trailer_window[BYTE_W*i_desc.csum_off[2:0]+:WORD_W];
+  assign trailer_lanes = trailer_window[BYTE_W*trailer_lane_r+:WORD_W];
   assign trailer_old = {trailer_lanes[BYTE_W-1:0], trailer_lanes[WORD_W-1:BYTE_W]};
-  assign trailer_delta = i_desc.csum_off[0] ? {sum_r[BYTE_W-1:0], sum_r[WORD_W-1:BYTE_W]} : sum_r;
+  assign trailer_delta = trailer_lane_r[0] ? {sum_r[BYTE_W-1:0], sum_r[WORD_W-1:BYTE_W]} : sum_r;
   assign trailer_new = ~ones_add(~trailer_old, trailer_delta);
 
   // ==========================================================================
@@ -324,6 +332,9 @@ module agr_csum
   // the late enables match the current ones at every step
   assert property (field_step || origin_step || new_step_r || trailer_step |->
       corr_en_r == i_corr_en && flags_clr_r == i_flags_clr && origin_en_r == i_origin_en);
+
+  // the early lane copy matches the descriptor at the trailer
+  assert property (trailer_step |-> trailer_lane_r == i_desc.csum_off[2:0]);
 
   // one step a cycle, each once a frame
   assert property ($onehot0({field_step, origin_step, new_step_r, trailer_step}));
