@@ -11,7 +11,7 @@ PYTHON   ?= python3
 SLANG    ?= slang
 
 .DEFAULT_GOAL := all
-.PHONY: all lint test elab synth mutants clean
+.PHONY: all lint test elab synth synth-path mutants clean
 
 all: lint test elab
 
@@ -81,6 +81,11 @@ SLOW_LIBS    := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
                   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_BLOCKS := agr_path agr_phc agr_regs agr_rxcfg agr_tfollow agr_tsq agr_event
+
+# one egress path alone, for its share of the budgets
+synth-path:
+	$(MAKE) --no-print-directory synth TOP=agr_path SDC=syn/agr_path.sdc BUILD=$(BUILD)/path \
+	  SYNTH_BLOCKS="agr_gmii agr_parse agr_tscalc agr_edit agr_csum agr_fcs"
 
 # ----------------------------------------------------------------------------
 # Mutants
