@@ -13,17 +13,17 @@ Design
 
 Agrimony-PTP is a PTP timestamping engine for up to eight 25GbE ports. It sits between the MAC and the
 25GBASE-R PCS. Each port has an egress path (MAC to PCS) and an ingress path (PCS to MAC), and each path
-delays every 25GMII word by exactly six cycles. While a frame streams through, the engine recognizes PTP
-event messages, rewrites correctionField and originTimestamp as its action table says, and repairs the UDP
-checksum and the FCS by linear updates. Nothing in a path ever stalls.
+delays every 25GMII word by exactly six cycles. While a frame streams through, the engine recognizes PTP event
+messages, rewrites correctionField and originTimestamp as its action table says, and repairs the UDP checksum
+and the FCS by linear updates. Nothing in a path ever stalls.
 
 All time comes from one time-of-day clock in the core domain. It also keeps a 64-bit residence counter in
-correctionField units (2^-16 ns). Ingress subtracts the arrival time from correctionField and egress adds
-the departure time, so the residence time across any fabric between two ports is carried in the frame.
+correctionField units (2^-16 ns). Ingress subtracts the arrival time from correctionField and egress adds the
+departure time, so the residence time across any fabric between two ports is carried in the frame.
 
 The block is configured through a 32-bit APB4 register file. This document describes everything that is
-visible at the ports and registers. Functions that are not built yet are listed in the known-issues list,
-and their registers are described here so that software and the register header do not change later.
+visible at the ports and registers. Functions that are not built yet are listed in the known-issues list, and
+their registers are described here so that software and the register header do not change later.
 
 Parameters
 ----------
@@ -144,20 +144,21 @@ Per-port buses are packed arrays indexed by port. The table below lists every po
      - asynchronous
      - Event-capture inputs
 
-Each hint is the whole PCS and RS-FEC delay of that start, for the lane in which the start sits. The
-egress hint is the PCS's registered answer to the start it has just received. The ingress hint describes
-the start that arrives with it.
+Each hint is the whole PCS and RS-FEC delay of that start, for the lane in which the start sits. The egress
+hint is the PCS's registered answer to the start it has just received. The ingress hint describes the start
+that arrives with it.
 
 Clocks and resets
 =================
 
 The core, the egress paths, the time-of-day clock, the queue, the event unit and the register file run on
-i_clk. The ingress path of port p, its time follower and its settings run on i_rx_clk[p]. Every receive
-clock has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
+i_clk. The ingress path of port p, its time follower and its settings run on i_rx_clk[p]. Every receive clock
+has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
 
 Every reset is synchronous and active low. The core reset must be held for at least three cycles of the
-slowest clock, and a receive reset for at least five cycles of its receive clock. A domain in reset accepts no transfer: a path in reset drives idles on its output and
-ignores its input, and the APB interface holds o_pready low while i_rst_n is low.
+slowest clock, and a receive reset for at least five cycles of its receive clock. A domain in reset accepts no
+transfer: a path in reset drives idles on its output and ignores its input, and the APB interface holds
+o_pready low while i_rst_n is low.
 
 The effect of a reset of one domain alone is given below.
 
@@ -182,17 +183,16 @@ Stream and latency
 Word format
 -----------
 
-A 25GMII word has 64 data bits and eight control bits. Lane n is data bits 8n+7 to 8n with control bit n,
-and lane 0 goes first on the wire. A start character (0xFB, control) sits in lane 0 or lane 4 and is
-followed by six preamble bytes (0x55) and the SFD (0xD5). Frame byte 0, the first byte of the destination
-address, follows the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of the next
-word after a lane-4 start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four
-bytes before it are the FCS. An error character is 0xFE with its control bit set.
+A 25GMII word has 64 data bits and eight control bits. Lane n is data bits 8n+7 to 8n with control bit n, and
+lane 0 goes first on the wire. A start character (0xFB, control) sits in lane 0 or lane 4 and is followed by
+six preamble bytes (0x55) and the SFD (0xD5). Frame byte 0, the first byte of the destination address, follows
+the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of the next word after a lane-4
+start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four bytes before it are the
+FCS. An error character is 0xFE with its control bit set.
 
-Positions inside the path are counted in line offsets. The line offset of a frame byte is its frame byte
-index plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the
-data word, where data word 0 is the word after the start word. Position counters saturate at line offset
-2047.
+Positions inside the path are counted in line offsets. The line offset of a frame byte is its frame byte index
+plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the data word,
+where data word 0 is the word after the start word. Position counters saturate at line offset 2047.
 
 Latency
 -------
@@ -204,10 +204,10 @@ section 7.3, no data byte and no control bit is changed.
 Timestamp point
 ---------------
 
-The timestamp point is the PCS side of the engine. The sample cycle of an egress frame is the cycle in
-which its start word is on o_tx_pcs (cycle e). The sample cycle of an ingress frame is the cycle in which
-its start word is on i_rx_pcs (cycle s). Time values, settings and actions used for a frame are those of its
-sample cycle, and the hint used is the one valid for that start (egress in cycle e+1, ingress in cycle s).
+The timestamp point is the PCS side of the engine. The sample cycle of an egress frame is the cycle in which
+its start word is on o_tx_pcs (cycle e). The sample cycle of an ingress frame is the cycle in which its start
+word is on i_rx_pcs (cycle s). Time values, settings and actions used for a frame are those of its sample
+cycle, and the hint used is the one valid for that start (egress in cycle e+1, ingress in cycle s).
 
 Frames
 ======
@@ -233,17 +233,16 @@ The path recognizes the layouts below. Only a frame that matches one of them and
        the fixed header) and one destination-options header (60), each at most 64 bytes, then UDP (17) with
        destination port 319
 
-A frame that holds a control character in any byte from frame byte 0 through H+3, or that ends before
-H+3, is not a candidate. The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A
-candidate is malformed when its
-messageLength is below 44, or on UDP when the UDP length is below 8 plus messageLength. A malformed
-candidate is never edited (section 7).
+A frame that holds a control character in any byte from frame byte 0 through H+3, or that ends before H+3, is
+not a candidate. The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A candidate is
+malformed when its messageLength is below 44, or on UDP when the UDP length is below 8 plus messageLength. A
+malformed candidate is never edited (section 7).
 
 Field positions
 ---------------
 
-Field offsets are counted from the first byte of the PTP header, which is H. The fields that the engine
-reads or writes are listed below. Every field is big-endian on the wire.
+Field offsets are counted from the first byte of the PTP header, which is H. The fields that the engine reads
+or writes are listed below. Every field is big-endian on the wire.
 
 .. list-table::
    :header-rows: 1
@@ -288,8 +287,8 @@ Actions
 Action table
 ------------
 
-Each port has one action table per direction with a 4-bit action for each event messageType 0 to 3. The
-bits are shown below.
+Each port has one action table per direction with a 4-bit action for each event messageType 0 to 3. The bits
+are shown below.
 
 .. list-table::
    :header-rows: 1
@@ -311,9 +310,9 @@ bits are shown below.
 Operations
 ----------
 
-Let T be the frame's correction operand (sections 9.3 and 9.4) and A the port's asymmetry, sign-extended to 64 bits. The
-new correctionField is computed modulo 2^64 as shown below. correctionField is written when OP is subtract
-or add or ASYM is set.
+Let T be the frame's correction operand (sections 9.3 and 9.4) and A the port's asymmetry, sign-extended to 64
+bits. The new correctionField is computed modulo 2^64 as shown below. correctionField is written when OP is
+subtract or add or ASYM is set.
 
 .. list-table::
    :header-rows: 1
@@ -346,35 +345,35 @@ Edit rules and counting
 Length and cut fields
 ---------------------
 
-An edit is made only when every byte it depends on has entered the path as data before the edit's first
-byte leaves. In detail:
+An edit is made only when every byte it depends on has entered the path as data before the edit's first byte
+leaves. In detail:
 
 * A frame is edited only if frame byte 63 has entered as data no later than the cycle in which the frame's
   first edited byte leaves. A shorter frame is never edited.
-* A control character inside a field that would be written or in the four bytes after it, or a frame that
-  ends before the last byte of that field plus four bytes, cancels that field and every later edit of the
-  frame. Those four bytes must have entered as data so that the field can never overlap the FCS. Edits already made
+* A control character inside a field that would be written or in the four bytes after it, or a frame that ends
+  before the last byte of that field plus four bytes, cancels that field and every later edit of the frame.
+  Those four bytes must have entered as data so that the field can never overlap the FCS. Edits already made
   stay, and the FCS update covers them, so the FCS status of the frame is preserved.
 * On UDP/IPv4 with a non-zero received checksum, the checksum edit reads the old flagField and
-  correctionField, so a control character in either of them or in the four bytes after correctionField,
-  or a frame that ends before correctionField plus four bytes, cancels every edit of the frame, whatever
-  the action writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only,
-  and the checksum then does not match, which matters only for a frame that already carries a control
-  character or ends early.
-* A start that enters while an earlier start word is still in the first four words of the delay line
-  (possible only with runts or a broken stream) takes the descriptor of that earlier frame, which is
-  shorter than 32 bytes. The earlier frame is called displaced. It passes unedited and, if its bytes
-  through H+3 had entered as data as a candidate before the new start, it is counted as errored and on
-  ingress gets the error character, whatever its action. The new frame is handled normally.
-* A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as
-  errored if it is a candidate with a non-zero action. Fields written before the new start stay.
+  correctionField, so a control character in either of them or in the four bytes after correctionField, or a
+  frame that ends before correctionField plus four bytes, cancels every edit of the frame, whatever the action
+  writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only, and
+  the checksum then does not match, which matters only for a frame that already carries a control character or
+  ends early.
+* A start that enters while an earlier start word is still in the first four words of the delay line (possible
+  only with runts or a broken stream) takes the descriptor of that earlier frame, which is shorter than 32
+  bytes. The earlier frame is called displaced. It passes unedited and, if its bytes through H+3 had entered
+  as data as a candidate before the new start, it is counted as errored and on ingress gets the error
+  character, whatever its action. The new frame is handled normally.
+* A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as errored if
+  it is a candidate with a non-zero action. Fields written before the new start stay.
 
 Counting
 --------
 
-Each port has an edited, a skipped and an errored counter, which count frames of both directions. A
-candidate whose action is zero is not counted, except a displaced frame. Any other candidate adds one to exactly one counter, chosen
-in the order below.
+Each port has an edited, a skipped and an errored counter, which count frames of both directions. A candidate
+whose action is zero is not counted, except a displaced frame. Any other candidate adds one to exactly one
+counter, chosen in the order below.
 
 .. list-table::
    :header-rows: 1
@@ -392,31 +391,30 @@ in the order below.
      - No field written for a defined reason: QUEUE only, ingress insert decoded as pass, UDP/IPv6 without
        a trailer
 
-On ingress while the time is invalid, a candidate whose action needs the time writes no field and pushes
-no queue entry, even when ASYM is set. Without subtract or add such a frame leaves without its asymmetry
+On ingress while the time is invalid, a candidate whose action needs the time writes no field and pushes no
+queue entry, even when ASYM is set. Without subtract or add such a frame leaves without its asymmetry
 correction but with no error character, because its correctionField is then wrong only by the asymmetry.
 
 Ingress error character
 -----------------------
 
-An ingress frame that a transparent clock would forward with a wrong correctionField must not leave as a
-good frame, because the egress add on another port would then put the whole counter value into
-correctionField. An ingress candidate whose OP is subtract or add and whose correctionField is not written
-(ingress time invalid, runt, malformed, cut field) leaves with an error character in place of its last FCS
-byte. This includes a UDP/IPv6 candidate without a trailer, which is still counted as skipped. While the
-port's ingress settings are invalid, every ingress candidate leaves that way, because its action is not
-known. A displaced candidate on ingress leaves that way too. This is the only case in
-which the engine writes a control character.
+An ingress frame that a transparent clock would forward with a wrong correctionField must not leave as a good
+frame, because the egress add on another port would then put the whole counter value into correctionField. An
+ingress candidate whose OP is subtract or add and whose correctionField is not written (ingress time invalid,
+runt, malformed, cut field) leaves with an error character in place of its last FCS byte. This includes a
+UDP/IPv6 candidate without a trailer, which is still counted as skipped. While the port's ingress settings are
+invalid, every ingress candidate leaves that way, because its action is not known. A displaced candidate on
+ingress leaves that way too. This is the only case in which the engine writes a control character.
 
 UDP/IPv4 insertion
 ------------------
 
-On UDP/IPv4 the UDP checksum leaves the path before the last bytes of the old originTimestamp have entered
-it in some layouts, so the checksum update takes the old originTimestamp as zero in every layout. Egress
-insertion on UDP/IPv4 therefore requires a zero originTimestamp, as a one-step master builds its Sync. A
-frame whose old originTimestamp is not zero is still edited, leaves with an invalid UDP checksum and a valid
-FCS, is counted as errored and sets the ORIGIN_NONZERO interrupt cause. This deviates from the rule that
-checksum status is preserved and is listed as a known issue.
+On UDP/IPv4 the UDP checksum leaves the path before the last bytes of the old originTimestamp have entered it
+in some layouts, so the checksum update takes the old originTimestamp as zero in every layout. Egress
+insertion on UDP/IPv4 therefore requires a zero originTimestamp, as a one-step master builds its Sync. A frame
+whose old originTimestamp is not zero is still edited, leaves with an invalid UDP checksum and a valid FCS, is
+counted as errored and sets the ORIGIN_NONZERO interrupt cause. This deviates from the rule that checksum
+status is preserved and is listed as a known issue.
 
 Checksums and FCS
 =================
@@ -431,18 +429,18 @@ zero). A received checksum of zero means no checksum and stays zero. A computed 
 UDP/IPv6 trailer
 ----------------
 
-A UDP/IPv6 candidate has a trailer when its UDP length is at least messageLength + 10. The trailer is the
-last two bytes of the UDP payload. The engine writes trailer' = trailer + Σm − Σm' in ones' complement
-arithmetic over the edited words, byte-swapped when the trailer starts at an odd offset from the UDP
-header. A candidate without a trailer, or with a trailer byte beyond line offset 2047, passes unedited, its
-timestamp is queued if QUEUE is set, and it is counted as skipped.
+A UDP/IPv6 candidate has a trailer when its UDP length is at least messageLength + 10. The trailer is the last
+two bytes of the UDP payload. The engine writes trailer' = trailer + Σm − Σm' in ones' complement arithmetic
+over the edited words, byte-swapped when the trailer starts at an odd offset from the UDP header. A candidate
+without a trailer, or with a trailer byte beyond line offset 2047, passes unedited, its timestamp is queued if
+QUEUE is set, and it is counted as skipped.
 
 FCS
 ---
 
-The FCS is updated by the CRC-32 of the edit pattern (old XOR new bytes), advanced to the end of the frame
-and XORed into the received FCS. A frame that enters with a wrong FCS leaves with a FCS that is wrong by the
-same amount.
+The FCS is updated by the CRC-32 of the edit pattern (old XOR new bytes), advanced to the end of the frame and
+XORed into the received FCS. A frame that enters with a wrong FCS leaves with a FCS that is wrong by the same
+amount.
 
 Time
 ====
@@ -474,13 +472,13 @@ Time-of-day clock
 -----------------
 
 The time of day and the residence counter both advance by the increment at every core clock edge outside
-reset. The residence counter keeps 16 hidden fraction bits below its 2^-16 ns unit, so both advance at
-exactly the same rate. The residence counter is never written, stepped, loaded or slewed. After reset the
-time of day and the residence counter are zero and the increment is 2.56 ns (NS = 2, FRAC = 0x8F5C28F6).
+reset. The residence counter keeps 16 hidden fraction bits below its 2^-16 ns unit, so both advance at exactly
+the same rate. The residence counter is never written, stepped, loaded or slewed. After reset the time of day
+and the residence counter are zero and the increment is 2.56 ns (NS = 2, FRAC = 0x8F5C28F6).
 
 Cycle n below means the values visible during core cycle n, where cycle 1 follows the first rising edge at
-which i_rst_n is sampled high. A write completes at edge E, the edge that ends its APB access phase. The
-rules are listed below.
+which i_rst_n is sampled high. A write completes at edge E, the edge that ends its APB access phase. The rules
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -501,59 +499,59 @@ rules are listed below.
        amount = sign(remainder) × min(abs(remainder), PHC_SLEW_RATE) to the time of day together with the
        increment and subtracts it from the remainder
 
-F is the later of E+2 and the effect edge of the previous load or step plus 64. A load or step that
-arrives sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds
-as a 48-bit two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of
-−0.3 s is written as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step
-epoch at F and sets the STEP_DONE interrupt cause. A running slew adds its amount at a step edge as at any
-other edge. At a load edge the time of day is exactly the shadow time, and the slew amount of that edge
-is taken from the remainder without being added.
+F is the later of E+2 and the effect edge of the previous load or step plus 64. A load or step that arrives
+sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds as a 48-bit
+two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of −0.3 s is written
+as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step epoch at F and sets the
+STEP_DONE interrupt cause. A running slew adds its amount at a step edge as at any other edge. At a load edge
+the time of day is exactly the shadow time, and the slew amount of that edge is taken from the remainder
+without being added.
 
 Egress operands
 ---------------
 
 R and T are the residence counter and the time of day visible in the sample cycle e, L is the port's egress
 latency and H the egress hint of that start. The egress correction operand is T_corr = R + L + H modulo 2^64.
-The egress time-of-day operand is T + L + H rounded to the nearest nanosecond, computed exactly as
-x = T.frac + (L + H) × 2^16 + 2^31, ns = T.ns + floor(x / 2^32), and if ns ≥ 10^9 then ns − 10^9 with one
-second carried into the seconds modulo 2^48.
+The egress time-of-day operand is T + L + H rounded to the nearest nanosecond, computed exactly as x = T.frac
++ (L + H) × 2^16 + 2^31, ns = T.ns + floor(x / 2^32), and if ns ≥ 10^9 then ns − 10^9 with one second carried
+into the seconds modulo 2^48.
 
 Ingress operand
 ---------------
 
-F is the port's follower counter in the sample cycle s, L the port's ingress latency and H the ingress hint
-of that start. The ingress correction operand is F − L − H modulo 2^64. Until the followers are built the
-ingress time is invalid (section 7.3).
+F is the port's follower counter in the sample cycle s, L the port's ingress latency and H the ingress hint of
+that start. The ingress correction operand is F − L − H modulo 2^64. Until the followers are built the ingress
+time is invalid (section 7.3).
 
 Time followers
 --------------
 
-Each receive domain keeps a local copy of the residence counter, locked in frequency and phase to the
-core's by a PI loop over the Gray-coded counter bits 29:18 (4 ns units). The local copy is loaded once
-from a held snapshot, then corrected. Lock is declared when the filtered phase error stays within
-TF_LOCK_BOUND for TF_LOCK_COUNT cycles. Because bits 29:18 wrap every 16.384 µs, a receive clock that stops
-and resumes could look locked at a multiple of that period. Each receive domain therefore sends a heartbeat
-toggle to the core, and when the core sees none for 4 µs it holds that follower in acquisition until a new
-snapshot has been loaded. A follower that is not locked makes its port's ingress time invalid.
+Each receive domain keeps a local copy of the residence counter, locked in frequency and phase to the core's
+by a PI loop over the Gray-coded counter bits 29:18 (4 ns units). The local copy is loaded once from a held
+snapshot, then corrected. Lock is declared when the filtered phase error stays within TF_LOCK_BOUND for
+TF_LOCK_COUNT cycles. Because bits 29:18 wrap every 16.384 µs, a receive clock that stops and resumes could
+look locked at a multiple of that period. Each receive domain therefore sends a heartbeat toggle to the core,
+and when the core sees none for 4 µs it holds that follower in acquisition until a new snapshot has been
+loaded. A follower that is not locked makes its port's ingress time invalid.
 
 Settings and commit
 ===================
 
 Per-port settings are written into one shared shadow together with a port number (SET_PORT) and then
 committed. A commit writes the port's egress settings at once and copies its ingress part into the receive
-domain by a request and acknowledge handshake. While a commit is in progress SET_COMMIT.BUSY is set and
-every write to the shadow or to SET_COMMIT is refused with PSLVERR.
+domain by a request and acknowledge handshake. While a commit is in progress SET_COMMIT.BUSY is set and every
+write to the shadow or to SET_COMMIT is refused with PSLVERR.
 
-The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when
-the handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP
-interrupt cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings
-invalid until a later commit to that port completes, so a request delayed in a stopped receive clock can
-never make stale or foreign settings valid.
+The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when the
+handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP interrupt
+cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings invalid until a
+later commit to that port completes, so a request delayed in a stopped receive clock can never make stale or
+foreign settings valid.
 
-The port's ingress settings have a valid bit. A receive reset, a core reset and a dropped commit clear it,
-and only a completed commit sets it, even when every committed action is pass. While it is clear, every
-ingress candidate of the port gets the error character of section 7.3. Each frame uses the settings that
-were active at its sample cycle.
+The port's ingress settings have a valid bit. A receive reset, a core reset and a dropped commit clear it, and
+only a completed commit sets it, even when every committed action is pass. While it is clear, every ingress
+candidate of the port gets the error character of section 7.3. Each frame uses the settings that were active
+at its sample cycle.
 
 Counters and interrupts
 =======================
@@ -571,8 +569,9 @@ Register map
 Registers are 32 bits wide at word-aligned byte offsets. Address bits 1:0 are ignored. Every transfer
 completes in its access phase (zero wait states). PSLVERR is returned, and a write has no effect, for an
 unmapped offset, a write with PSTRB other than 0xF, and every refusal listed below. PPROT is ignored. A
-write-only register reads as zero, and a write to a read-only register is ignored without PSLVERR. Registers of functions not yet built
-are decoded, read as their reset values and ignore writes until the function is built.
+write-only register reads as zero, and a write to a read-only register is ignored without PSLVERR. Registers
+of functions not yet built are decoded, read as their reset values and ignore writes until the function is
+built.
 
 The global registers are listed below.
 
@@ -731,8 +730,8 @@ The global registers are listed below.
      - 0
      - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings
 
-The settings shadow and commit registers are listed below. Writes to any of them while SET_COMMIT.BUSY is
-set are refused.
+The settings shadow and commit registers are listed below. Writes to any of them while SET_COMMIT.BUSY is set
+are refused.
 
 .. list-table:: Settings registers
    :header-rows: 1
@@ -1164,8 +1163,8 @@ The follower registers are listed below.
      - Lock count
 
 The queue registers are listed below. A read of TSQ_TAG pops the head entry and latches its time word into
-TSQ_TIME, so the tag and the time read by one software sequence always belong to one entry. A read of
-TSQ_TAG on an empty queue returns zero with PSLVERR and pops nothing.
+TSQ_TIME, so the tag and the time read by one software sequence always belong to one entry. A read of TSQ_TAG
+on an empty queue returns zero with PSLVERR and pops nothing.
 
 .. list-table:: Queue registers
    :header-rows: 1
