@@ -5,6 +5,7 @@
 import argparse
 import csv
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -14,6 +15,7 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/mutants.csv")
 WAIVERS = Path("dv/mutants/waivers.txt")
+PROOFS = Path("dv/mutants/proofs")
 RUNNER = "dv/scripts/run_tests.py"
 COPY_IGNORED = shutil.ignore_patterns(".git", "build", "__pycache__", "obj_dir")
 
@@ -80,6 +82,36 @@ def run_test(root, test, options):
     return statuses[0] if len(statuses) == 1 else "missing"
 
 
+def run_proof(root, row, options):
+    """Status of the equivalence proof of a survivor: proved, proof failed or None."""
+    script = PROOFS / f"{row['id']}.sby"
+    if not script.is_file():
+        return None
+    work = root / "build" / "proof"
+    shutil.copytree(PROOFS, work, ignore=COPY_IGNORED)
+    shutil.copytree("rtl", work / "gold")
+    shutil.copytree(root / "rtl", work / "gate")
+
+    # the mutant's modules take a prefix, so both copies elaborate side by side
+    sources = sorted((work / "gate").glob("*.sv"))
+    names = set()
+    for path in sources:
+        names |= set(re.findall(r"^\s*module\s+(\w+)", path.read_text(encoding="utf-8"), re.M))
+    pattern = re.compile(r"\b(" + "|".join(sorted(names)) + r")\b")
+    for path in sources:
+        path.write_text(pattern.sub(r"gate_\1", path.read_text(encoding="utf-8")), encoding="utf-8")
+
+    command = shlex.split(options.sby) + ["-f", script.name]
+    with open(root / "build" / "proof.log", "w", encoding="utf-8") as log:
+        try:
+            result = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, check=False,
+                                    timeout=options.timeout)
+        except subprocess.TimeoutExpired:
+            return "proof failed"
+    return "proved" if result.returncode == 0 else "proof failed"
+
+
 OUTCOME = {"pass": "survived", "fail": "killed", "build": "build error",
            "timeout": "timeout", "missing": "not run"}
 
@@ -88,6 +120,7 @@ def main():
     parser = argparse.ArgumentParser(description="Runs every mutant against its test.")
     parser.add_argument("--sim", default=os.environ.get("SIM", ""))
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--sby", default=os.environ.get("SBY", "sby"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
@@ -127,7 +160,10 @@ def main():
         gone = apply_mutant(root, row)
         if gone:
             return row, "line gone", gone
-        return row, OUTCOME[run_test(root, row["test"], options)], ""
+        outcome = OUTCOME[run_test(root, row["test"], options)]
+        if outcome == "survived":
+            outcome = run_proof(root, row, options) or outcome
+        return row, outcome, ""
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         outcomes = list(pool.map(mutate, rows))
@@ -139,7 +175,7 @@ def main():
         for row, outcome, detail in outcomes:
             writer.writerow([row["id"], row["unit"], row["kind"], row["test"], outcome, detail])
             note = ""
-            if outcome == "killed":
+            if outcome in ("killed", "proved"):
                 killed += 1
             elif outcome == "survived" and row["id"] in waivers:
                 killed += 1
