@@ -11,6 +11,19 @@ VERILATOR ?= verilator
 SYNTH     ?= gatesyn
 
 # ----------------------------------------------------------------------------
+# Random start state
+# ----------------------------------------------------------------------------
+# The test runner fills in {seed} and {module}. A unit testbench runs its
+# design modules in two states, drawn from the seed of the run, while the
+# testbench itself keeps four states.
+SIM_RANDOM_INIT      ?= --two-state=random:{seed}
+SIM_RANDOM_MODULE    ?= --two-state-module {module}
+
+# The verilate flow takes Verilator's options and plusargs for the same.
+VERILATE_RANDOM_INIT ?= --x-initial unique --x-assign unique
+VERILATE_RANDOM_RUN  ?= +verilator+rand+reset+2 +verilator+seed+{seed}
+
+# ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
 elab:
