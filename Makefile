@@ -62,7 +62,9 @@ $(LINT_SLANG): lint-slang-%:
 # Tests
 # ----------------------------------------------------------------------------
 test:
-	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --make "$(MAKE)" --jobs $(NPROC)
+	$(PYTHON) dv/scripts/run_tests.py --sim "$(SIM)" --make "$(MAKE)" --jobs $(NPROC) \
+	  --verilator="$(VERILATOR)" --random-init="$(SIM_RANDOM_INIT)" \
+	  --random-module="$(SIM_RANDOM_MODULE)" --build $(BUILD) --logs $(BUILD)/tests
 
 # prints a make variable, for the test runner
 print-%:
@@ -91,7 +93,8 @@ synth-path:
 # Mutants
 # ----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --make "$(MAKE)" --jobs $(NPROC)
+	$(PYTHON) dv/mutants/run.py --sim "$(SIM)" --make "$(MAKE)" --jobs $(NPROC) \
+	  --work $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)

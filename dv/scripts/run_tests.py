@@ -30,7 +30,9 @@ TOP_MAKEFILE = Path("dv/top/top.mk")
 class Test:
     name: str
     command: list
-    build: list = field(default_factory=list)
+    build: list = field(default_factory=list)  # shared by several tests, or a check
+    setup: list = field(default_factory=list)  # this test's own build, always run
+    folder: Path = None  # made before the test's own build
     missing: str = ""
 
 
@@ -54,21 +56,63 @@ def unit_seeds(folder):
     return [int(word) for word in text.split()] or [1]
 
 
+def design_modules(files):
+    """Modules declared in the RTL sources of a file list (not the testbench)."""
+    modules = []
+    if not files.is_file():
+        return modules
+    for word in re.sub(r"//.*", "", files.read_text(encoding="utf-8")).split():
+        path = Path(word)
+        if word.startswith(("-", "+")) or not word.startswith("rtl/") or not path.is_file():
+            continue
+        text = re.sub(r"//.*", "", path.read_text(encoding="utf-8", errors="replace"))
+        modules += re.findall(r"^\s*module\s+(?:automatic\s+|static\s+)?(\w+)", text, re.M)
+    return modules
+
+
+def random_init(options, seed, modules):
+    """Simulator options that draw the design's start state from the seed."""
+    if not options.random_init:
+        return []
+    words = [word.replace("{seed}", str(seed)) for word in options.random_init]
+    for module in modules:
+        words += [word.replace("{module}", module) for word in options.random_module]
+    return words
+
+
 def unit_tests(options):
     tests = []
     for bench in sorted(Path("dv/unit").glob("*/tb_*.sv")):
         folder = bench.parent
         files = folder / "files.f"
         top = bench.stem
+        modules = design_modules(files)
         for seed in unit_seeds(folder):
             test = Test(
                 name=f"{top}.seed{seed}",
-                command=options.sim + ["-f", str(files), "--top", top, f"+seed={seed}"],
+                command=options.sim + ["-f", str(files), "--top", top, f"+seed={seed}"]
+                + random_init(options, seed, modules),
                 build=options.sim + ["--lint-only", "-f", str(files), "--top", top],
             )
             if not files.is_file():
                 test.missing = f"{files} is missing"
+            elif options.random_init and not modules:
+                test.missing = f"no design module found in the RTL of {files}"
             tests.append(test)
+
+        # plain Verilator, which measures coverage, must run every testbench too
+        objects = options.build / "verilator" / top
+        test = Test(
+            name=f"{top}.verilator",
+            command=[str(objects / f"V{top}"), "+seed=1"],
+            folder=objects,
+            setup=options.verilator + ["--binary", "--timing", "--assert", "-Wno-fatal",
+                                       "-j", str(max(1, options.jobs)), "-f", str(files),
+                                       "--top-module", top, "-Mdir", str(objects)],
+        )
+        if not files.is_file():
+            test.missing = f"{files} is missing"
+        tests.append(test)
     return tests
 
 
@@ -101,6 +145,20 @@ def top_tests(options):
     for name in names:
         tests.append(Test(name=f"top.{name}", command=make_words(options, f"top-test-{name}"),
                           build=make_words(options, "top-build")))
+
+    # and a few of them, by top-verilator-NAME, under plain Verilator
+    listing = subprocess.run(make_words(options, "print-TOP_VERILATOR_TESTS"),
+                             capture_output=True, text=True, check=False)
+    names = listing.stdout.split()
+    if listing.returncode != 0 or not names:
+        tests.append(Test(name="top.verilator", command=[],
+                          missing=f"no TOP_VERILATOR_TESTS from {TOP_MAKEFILE}: "
+                          f"{listing.stderr.strip()}"))
+        return tests
+    for name in names:
+        tests.append(Test(name=f"top.verilator.{name}",
+                          command=make_words(options, f"top-verilator-{name}"),
+                          build=make_words(options, "top-build-verilator")))
     return tests
 
 
@@ -142,7 +200,7 @@ def run_logged(command, log, timeout):
             return None
 
 
-def run_test(test, options, check_build=False):
+def run_test(test, options, check_build=False, builds=None):
     log = options.logs / f"{test.name}.log"
     start = time.monotonic()
 
@@ -152,11 +210,21 @@ def run_test(test, options, check_build=False):
     if test.missing:
         return result("missing", test.missing)
 
-    if check_build and test.build:
+    # a shared build runs once for all the tests that wait on it
+    shared = builds.get(tuple(test.build)) if builds else None
+    if shared is not None:
+        failure = shared.result()
+        if failure:
+            return Result(test.name, "build", time.monotonic() - start, failure[0], failure[1])
+
+    if test.folder is not None:
+        test.folder.mkdir(parents=True, exist_ok=True)
+    own_build = test.setup or (test.build if check_build and shared is None else [])
+    if own_build:
         build_log = options.logs / f"{test.name}.build.log"
-        code = run_logged(test.build, build_log, options.timeout)
+        code = run_logged(own_build, build_log, options.build_timeout)
         if code is None:
-            return result("timeout", f"build ran past {options.timeout} s")
+            return result("timeout", f"build ran past {options.build_timeout} s")
         if code != 0:
             return Result(test.name, "build", time.monotonic() - start,
                           f"build exit code {code}", build_log)
@@ -171,18 +239,24 @@ def run_test(test, options, check_build=False):
     return result("pass")
 
 
-def prebuild(tests, options):
-    """Runs each shared build step once, so parallel tests find it done."""
-    failed = {}
+def shared_build(build, options):
+    """Returns None, or the reason and log of a failed build."""
+    log = options.logs / ("build_" + re.sub(r"\W+", "_", build[-1]) + ".log")
+    code = run_logged(list(build), log, options.build_timeout)
+    if code == 0:
+        return None
+    return (f"build step '{build[-1]}' "
+            + ("timed out" if code is None else f"exit code {code}"), log)
+
+
+def start_builds(tests, options, pool):
+    """Starts each shared build step once; the tests that need one wait on it."""
+    builds = {}
     for build in sorted({tuple(test.build) for test in tests if test.build and not test.missing}):
         if build[:len(options.sim)] == tuple(options.sim):
             continue
-        log = options.logs / ("build_" + re.sub(r"\W+", "_", build[-1]) + ".log")
-        code = run_logged(list(build), log, options.build_timeout)
-        if code != 0:
-            failed[build] = (f"build step '{build[-1]}' "
-                             + ("timed out" if code is None else f"exit code {code}"), log)
-    return failed
+        builds[build] = pool.submit(shared_build, build, options)
+    return builds
 
 
 def tail(path, lines=15):
@@ -200,6 +274,16 @@ def parse_arguments(argv=None):
     parser.add_argument("--sim", default=os.environ.get("SIM", ""),
                         help="simulator command for the unit testbenches")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"),
+                        help="plain Verilator, which also runs every unit testbench")
+    parser.add_argument("--random-init", default="",
+                        help="simulator options for a random start state of the design, "
+                        "with {seed} for the seed of the run")
+    parser.add_argument("--random-module", default="",
+                        help="simulator options naming one design module of that start "
+                        "state, with {module} for its name")
+    parser.add_argument("--build", type=Path, default=Path("build"),
+                        help="folder of the runner's own builds")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build step")
@@ -214,6 +298,9 @@ def parse_arguments(argv=None):
     options = parser.parse_args(argv)
     options.sim = shlex.split(options.sim)
     options.make = shlex.split(options.make)
+    options.verilator = shlex.split(options.verilator)
+    options.random_init = shlex.split(options.random_init)
+    options.random_module = shlex.split(options.random_module)
     return options
 
 
@@ -242,25 +329,21 @@ def main(argv=None):
         return 1
 
     # tools the tests cannot run without
-    for command in (options.sim, options.make):
-        if shutil.which(command[0]) is None:
+    for command in (options.sim, options.make, options.verilator):
+        if command and shutil.which(command[0]) is None:
             for test in tests:
-                if test.command[:len(command)] == command:
+                if command in (test.command[:len(command)], test.setup[:len(command)]):
                     test.missing = f"{command[0]} is not on PATH"
 
-    build_failures = prebuild(tests, options)
-    pending = []
-    results = []
-    for test in tests:
-        failure = build_failures.get(tuple(test.build))
-        if failure:
-            results.append(Result(test.name, "build", 0.0, failure[0], failure[1]))
-        else:
-            pending.append(test)
-
-    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        results += list(pool.map(lambda test: run_test(test, options, options.check_build),
-                                 pending))
+    # Own builds start first, as they are the longest. The tests that wait on
+    # a shared build come last, so their wait holds few workers.
+    tests.sort(key=lambda test: (not test.setup, bool(test.build) and
+                                 test.build[:len(options.sim)] != options.sim))
+    with ThreadPoolExecutor(max_workers=4) as build_pool, \
+            ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        builds = start_builds(tests, options, build_pool)
+        results = list(pool.map(
+            lambda test: run_test(test, options, options.check_build, builds), tests))
     if options.results:
         options.results.write_text("".join(f"{result.name} {result.status}\n"
                                            for result in results), encoding="utf-8")

@@ -21,6 +21,9 @@ TOP_TESTS := apb_basic egress_l2_add egress_l2_insert egress_udp4_add \
 # tests that run on the MAX_VLAN = 0 build
 TOP_VLAN0_TESTS := vlan0_tags
 
+# tests that the regression also runs under plain Verilator
+TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
+
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
@@ -37,6 +40,29 @@ TOP_OPTIONS := $(TOP_COMMON) -CFLAGS "$(TOP_CFLAGS)"
 TOP_VLAN0   := $(TOP_COMMON) -GMAX_VLAN=0 -CFLAGS "$(TOP_CFLAGS) -DAGR_MAX_VLAN=0"
 
 # ----------------------------------------------------------------------------
+# Random start state
+# ----------------------------------------------------------------------------
+# Every build draws the design's flip-flops and memories at start-up from
+# TOP_RANDOM_SEED, so no test can rely on a register that reset does not clear.
+TOP_RANDOM_SEED ?= 1
+TOP_X_OPTIONS   := --x-initial unique --x-assign unique
+TOP_X_RUN       := +verilator+rand+reset+2 +verilator+seed+$(TOP_RANDOM_SEED)
+TOP_SIM_X       := $(VERILATE_RANDOM_INIT)
+TOP_SIM_X_RUN   := $(subst {seed},$(TOP_RANDOM_SEED),$(VERILATE_RANDOM_RUN))
+
+# the builds follow a change of options, not only of sources
+TOP_FLAGS := $(VERILATE) $(TOP_SIM_X) | $(VERILATOR) $(TOP_X_OPTIONS) $(TOP_COVERAGE) \
+             | $(TOP_OPTIONS) | $(TOP_VLAN0)
+TOP_STAMP := $(TOP_BUILD)/flags.txt
+
+$(TOP_STAMP): top-force
+	@mkdir -p $(@D)
+	@printf '%s\n' '$(TOP_FLAGS)' | cmp -s - $@ || printf '%s\n' '$(TOP_FLAGS)' > $@
+
+.PHONY: top-force
+top-force:
+
+# ----------------------------------------------------------------------------
 # Frames
 # ----------------------------------------------------------------------------
 $(TOP_CASES)/.done: dv/tests/cases/ptp_frames.py
@@ -47,26 +73,30 @@ $(TOP_CASES)/.done: dv/tests/cases/ptp_frames.py
 # ----------------------------------------------------------------------------
 # Builds: the team simulator's verilate flow, and plain Verilator for coverage
 # ----------------------------------------------------------------------------
-$(TOP_BUILD)/sim/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+$(TOP_BUILD)/sim/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+                           $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/sim
-	$(VERILATE) $(TOP_OPTIONS) --Mdir $(TOP_BUILD)/sim > $(TOP_BUILD)/sim.log 2>&1 \
+	$(VERILATE) $(TOP_OPTIONS) $(TOP_SIM_X) --Mdir $(TOP_BUILD)/sim > $(TOP_BUILD)/sim.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/sim.log; exit 1; }
 
-$(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+$(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+                                 $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/verilator
-	$(VERILATOR) $(TOP_OPTIONS) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator \
+	$(VERILATOR) $(TOP_OPTIONS) $(TOP_X_OPTIONS) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator \
 	  > $(TOP_BUILD)/verilator.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/verilator.log; exit 1; }
 
 # the MAX_VLAN = 0 build, for the tests in TOP_VLAN0_TESTS
-$(TOP_BUILD)/sim-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+$(TOP_BUILD)/sim-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+                                 $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/sim-vlan0
-	$(VERILATE) $(TOP_VLAN0) --Mdir $(TOP_BUILD)/sim-vlan0 > $(TOP_BUILD)/sim-vlan0.log 2>&1 \
+	$(VERILATE) $(TOP_VLAN0) $(TOP_SIM_X) --Mdir $(TOP_BUILD)/sim-vlan0 > $(TOP_BUILD)/sim-vlan0.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/sim-vlan0.log; exit 1; }
 
-$(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST)
+$(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) \
+                                       $(TOP_RTL_LIST) $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/verilator-vlan0
-	$(VERILATOR) $(TOP_VLAN0) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator-vlan0 \
+	$(VERILATOR) $(TOP_VLAN0) $(TOP_X_OPTIONS) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator-vlan0 \
 	  > $(TOP_BUILD)/verilator-vlan0.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/verilator-vlan0.log; exit 1; }
 
@@ -87,16 +117,16 @@ top-build-verilator-vlan0: $(TOP_BUILD)/verilator-vlan0/Vagr_top $(TOP_CASES)/.d
 TOP_RUN = AGR_CASES=$(TOP_CASES) AGR_OUT=$(TOP_OUT)
 
 top-test-%: top-build
-	$(TOP_RUN) $(TOP_BUILD)/sim/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+	$(TOP_RUN) $(TOP_BUILD)/sim/Vagr_top +test=$* $(TOP_SIM_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 top-verilator-%: top-build-verilator
-	$(TOP_RUN) $(TOP_BUILD)/verilator/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+	$(TOP_RUN) $(TOP_BUILD)/verilator/Vagr_top +test=$* $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 $(addprefix top-test-,$(TOP_VLAN0_TESTS)): top-test-%: top-build-vlan0
-	$(TOP_RUN) $(TOP_BUILD)/sim-vlan0/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+	$(TOP_RUN) $(TOP_BUILD)/sim-vlan0/Vagr_top +test=$* $(TOP_SIM_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 $(addprefix top-verilator-,$(TOP_VLAN0_TESTS)): top-verilator-%: top-build-verilator-vlan0
-	$(TOP_RUN) $(TOP_BUILD)/verilator-vlan0/Vagr_top +test=$* $(if $(TOP_SEED),+seed=$(TOP_SEED))
+	$(TOP_RUN) $(TOP_BUILD)/verilator-vlan0/Vagr_top +test=$* $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 top-tests: $(addprefix top-test-,$(TOP_TESTS))
 

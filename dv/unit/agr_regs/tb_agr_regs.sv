@@ -272,7 +272,7 @@ module tb_agr_regs;
 
     for (genvar b = 0; b < 3; b++) begin : g_bit
       always @(rx_toggles[p][b]) begin
-        rx_toggles_late[p][b] <= #(random_below(CROSS_DELAY_MAX)) rx_toggles[p][b];
+        #(random_below(CROSS_DELAY_MAX)) rx_toggles_late[p][b] <= rx_toggles[p][b];
       end
     end
   end
@@ -474,7 +474,7 @@ module tb_agr_regs;
   // any valid ingress set must be one the testbench committed
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_monitor
     always @(posedge rx_clk[p]) begin
-      if (rx_settings_valid[p] === 1'b1) begin
+      if (rx_settings_valid[p] === 1'b1 && rx_rst_n[p] === 1'b1) begin
         if (!((confirmed_ok[p] && rx_settings[p] === confirmed_rx[p]) ||
               (pending_ok[p] && rx_settings[p] === pending_rx[p]))) begin
           fail($sformatf("port %0d valid with uncommitted settings %h", p, rx_settings[p]));
