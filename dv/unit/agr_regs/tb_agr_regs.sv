@@ -267,7 +267,7 @@ module tb_agr_regs;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cross
     always @(rx_ready[p]) begin
-      rx_ready_late[p] <= #(random_below(CROSS_DELAY_MAX)) rx_ready[p];
+      #(random_below(CROSS_DELAY_MAX)) rx_ready_late[p] <= rx_ready[p];
     end
 
     for (genvar b = 0; b < 3; b++) begin : g_bit
