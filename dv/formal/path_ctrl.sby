@@ -1,0 +1,54 @@
+# ============================================================================
+# path_ctrl.sby: control characters, latency and early bytes of agr_path
+# ============================================================================
+
+# Control bits are proved unbounded. Control-character data and the early
+# bytes are checked to a bounded depth, with every frame ending in a
+# terminate (AGR_FV_MIN_GAP 0).
+
+[tasks]
+egress
+ingress
+egress_bytes
+ingress_bytes
+
+[options]
+egress: mode prove
+ingress: mode prove
+egress_bytes: mode bmc
+egress_bytes: depth 30
+ingress_bytes: mode bmc
+ingress_bytes: depth 30
+
+[engines]
+egress: abc pdr
+ingress: abc pdr
+egress_bytes: smtbmc yices
+ingress_bytes: smtbmc yices
+
+[script]
+egress: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 -D AGR_FV_CHECKS=3'b001 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_ctrl.sv
+ingress: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 -D AGR_FV_CHECKS=3'b001 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_ctrl.sv
+egress_bytes: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_ctrl.sv
+ingress_bytes: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_ctrl.sv
+prep -top agr_path
+flatten
+# time operands and the checksum sum only carry values into edited bytes,
+# so they are left free
+cutpoint w:op_a w:op_b w:corr_held w:tod_op w:u_csum.sum_r
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+../../rtl/agr_pkg.sv
+../../rtl/agr_gmii.sv
+../../rtl/agr_parse.sv
+../../rtl/agr_tscalc.sv
+../../rtl/agr_csum.sv
+../../rtl/agr_fcs.sv
+../../rtl/agr_edit.sv
+../../rtl/agr_path.sv
+agr_fv_frame_map.sv
+agr_fv_path_ctrl.sv
