@@ -18,6 +18,7 @@ all: lint test elab
 include tools/tools.mk
 -include dv/top/model/model.mk
 -include dv/top/top.mk
+-include dv/formal/formal.mk
 
 # ----------------------------------------------------------------------------
 # Shipped builds
