@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/agr_pkg.sv
 rtl/agr_sync.sv
+rtl/agr_sync_hs.sv
 rtl/agr_gmii.sv
 rtl/agr_parse.sv
 rtl/agr_tscalc.sv

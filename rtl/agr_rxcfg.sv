@@ -24,7 +24,6 @@ module agr_rxcfg
   // Crossings from the core
   // ==========================================================================
   logic core_rst_n_sync;
-  logic req_sync;
   logic invalid_sync;
 
   agr_sync #(
@@ -36,17 +35,6 @@ module agr_rxcfg
       .i_rst_n(i_rst_n),
       .i_d    (i_core_rst_n),
       .o_q    (core_rst_n_sync)
-  );
-
-  agr_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_req_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_cfg_req),
-      .o_q    (req_sync)
   );
 
   // resets to invalid so that nothing is trusted before the first sample
@@ -84,23 +72,27 @@ module agr_rxcfg
   // Handshake and settings copy
   // ==========================================================================
   logic           settings_rst_n;
-  logic           load;
-  logic           ack_r;
+  logic           captured;
   logic           ready_r;
-  logic           load_r;
   logic           valid_r;
-  path_settings_t settings_r;
+  path_settings_t settings;
 
   assign settings_rst_n = i_rst_n & core_rst_n_sync;
-  assign load = req_sync & ~ack_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ack_r <= 1'b0;
-    end else begin
-      ack_r <= req_sync;
-    end
-  end
+  agr_sync_hs #(
+      .WIDTH      ($bits(path_settings_t)),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(SETTINGS_RESET)
+  ) u_cfg_hs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_data_rst_n(core_rst_n_sync),
+      .i_req       (i_cfg_req),
+      .i_data      (i_cfg_data),
+      .o_ack       (o_cfg_ack),
+      .o_data      (settings),
+      .o_captured  (captured)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!hold_rst_n) begin
@@ -116,23 +108,14 @@ module agr_rxcfg
   // the extra cycle lets that level through before valid can show.
   always_ff @(posedge i_clk) begin
     if (!settings_rst_n) begin
-      load_r     <= 1'b0;
-      valid_r    <= 1'b0;
-      settings_r <= SETTINGS_RESET;
-    end else begin
-      load_r <= load;
-      if (load_r) begin
-        valid_r <= 1'b1;
-      end
-      if (load) begin
-        settings_r <= i_cfg_data;
-      end
+      valid_r <= 1'b0;
+    end else if (captured) begin
+      valid_r <= 1'b1;
     end
   end
 
-  assign o_cfg_ack        = ack_r;
   assign o_ready          = ready_r;
-  assign o_settings       = settings_r;
+  assign o_settings       = settings;
   assign o_settings_valid = valid_r & ~invalid_sync;
 
   // ==========================================================================
@@ -158,14 +141,8 @@ module agr_rxcfg
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  a_ack_follows_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ack_r == $past(req_sync));
-
-  a_settings_only_on_load :
-  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !load |=> $stable(settings_r));
-
-  a_valid_after_load :
-  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !load_r |=> !valid_r);
+  a_valid_after_capture :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !captured |=> !valid_r);
 
   a_valid_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
