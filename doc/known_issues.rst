@@ -31,8 +31,10 @@ The deviations below are part of the design and are stated in the interface spec
 Features not built
 ==================
 
-The functions below are specified but not built yet. Their registers are decoded and read as their reset
-values.
+The functions below are specified but not built yet. Their registers (TF_GAIN, TF_LOCK_BOUND,
+TF_LOCK_COUNT, TSQ_STATUS, TSQ_TAG, TSQ_TIME, TSQ_DROPS, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD,
+STROBE_CTRL and EVENT_CTRL) are decoded, read as their reset values and ignore writes. The interrupt causes
+TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
 
 .. list-table::
    :header-rows: 1
