@@ -297,6 +297,9 @@ module agr_csum
     else if (trailer_step) sum_nxt = trailer_new;
   end
 
+  // A scheduled write is dropped as soon as R5 leaves the frame data, so a
+  // trailer beyond the frame end never lands in the next frame. Every step
+  // and write sees data words of one frame, since a start word is never data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       new_step_r <= 1'b0;
@@ -304,7 +307,7 @@ module agr_csum
       split_r    <= 1'b0;
     end else begin
       new_step_r <= (field_step && is_ipv4) || origin_step;
-      write_r    <= (new_step_r && is_ipv4) || trailer_step || split_r;
+      write_r    <= i_out_data && ((new_step_r && is_ipv4) || trailer_step || split_r);
       split_r    <= trailer_step && trailer_split;
     end
   end
@@ -313,7 +316,7 @@ module agr_csum
     sum_r <= sum_nxt;
   end
 
-  assign o_csum_write = write_r && !i_cancel;
+  assign o_csum_write = write_r && i_out_data && !i_cancel;
   assign o_csum_value = sum_r;
 
   // ==========================================================================
@@ -325,9 +328,12 @@ module agr_csum
   default disable iff (!i_rst_n);
 
   // the checksum or trailer word leaves while the value is written
-  assert property (write_r |-> i_out_data &&
-      ({1'b0, i_out_widx} == trailer_widx || {1'b0, i_out_widx} == trailer_next_widx));
-  assert property (write_r && is_ipv4 |-> {1'b0, i_out_widx} == trailer_widx);
+  assert property (o_csum_write |->
+      {1'b0, i_out_widx} == trailer_widx || {1'b0, i_out_widx} == trailer_next_widx);
+  assert property (o_csum_write && is_ipv4 |-> {1'b0, i_out_widx} == trailer_widx);
+
+  // a write is never carried past the end of its frame
+  assert property (write_r && !i_out_data |=> !write_r && !o_csum_write);
 
   // the late enables match the current ones at every step
   assert property (field_step || origin_step || new_step_r || trailer_step |->

@@ -383,6 +383,7 @@ module agr_edit
   logic    corr_fail;
   logic    origin_fail;
   logic    at_trailer;
+  logic    trailer_short;
   logic    trailer_ok;
   logic    trailer_fail;
   logic    stop_r;
@@ -430,12 +431,15 @@ module agr_edit
   assign corr_fail = !stop_r && !head_fail && corr_check_en && at_corr && !corr_pass_r && !corr_ok;
   assign origin_fail = !stop_r && insert_en && at_origin && !origin_pass_r && !origin_ok;
 
-  // the IPv6 trailer is the last field and is checked as its first byte leaves
+  // The IPv6 trailer is the last field and is checked as its first byte
+  // leaves. A frame that ends in an earlier word never reaches that check, so
+  // its terminate word fails the trailer instead.
+  assign trailer_short = i_out_data && i_out_term && (i_out_widx < lead_desc.csum_off[LOFF_W-1:3]);
   assign trailer_ok = lead_long && ((window_ctrl & span_mask(
       qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
   )) == '0);
-  assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) && at_trailer &&
-      !trailer_ok;
+  assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) &&
+      ((at_trailer && !trailer_ok) || trailer_short);
 
   assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
   assign stopped = stop_r || stop_now;
@@ -718,14 +722,20 @@ module agr_edit
   // ==========================================================================
   // Counter events and error character
   // ==========================================================================
-  logic         frame_errored;
-  logic         ended_cut;
-  logic         force_cond;
-  logic         end_near;
-  logic         term_in_r4;
-  path_events_t events_nxt;
-  path_events_t events_r;
-  logic         origin_pulse_r;
+  logic                       frame_errored;
+  logic                       ended_cut;
+  logic                       force_cond;
+  logic                       end_near;
+  logic                       term_in_r4;
+  lanes_t                     term_r4;
+  lanes_t                     term_r5;
+  logic         [2*LANES-1:0] end_terms;
+  logic         [2*LANES-1:0] end_ctrl;
+  logic         [2*LANES-1:0] end_first;
+  logic                       last_fcs_data;
+  path_events_t               events_nxt;
+  path_events_t               events_r;
+  logic                       origin_pulse_r;
 
   always_comb begin
     if (lead_lost_r) begin
@@ -750,11 +760,21 @@ module agr_edit
   end
 
   always_comb begin
-    term_in_r4 = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (word_r4.ctrl[lane] && (word_r4.data[BYTE_W*lane+:BYTE_W] == CH_TERM)) term_in_r4 = 1'b1;
+      term_r4[lane] = word_r4.ctrl[lane] && (word_r4.data[BYTE_W*lane+:BYTE_W] == CH_TERM);
+      term_r5[lane] = word_r5.ctrl[lane] && (word_r5.data[BYTE_W*lane+:BYTE_W] == CH_TERM);
     end
   end
+
+  assign term_in_r4 = term_r4 != '0;
+
+  // The error character replaces the byte before the first terminate in R5
+  // and R4. It is held back when that byte is a control character, which only
+  // a broken stream carries there, so no control character is overwritten.
+  assign end_terms = {term_r4, term_r5};
+  assign end_ctrl = {word_r4.ctrl, word_r5.ctrl};
+  assign end_first = end_terms & (~end_terms + 1'b1);
+  assign last_fcs_data = ((end_first >> 1) & end_ctrl) == '0;
 
   // The FCS unit takes the request in the word where the FCS starts, which is
   // the terminate word or the one before it. The guard bytes keep the last
@@ -772,7 +792,7 @@ module agr_edit
     end
   end
 
-  assign o_force_error = force_cond && end_near;
+  assign o_force_error = force_cond && end_near && last_fcs_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -815,8 +835,10 @@ module agr_edit
       end
     end
 
-    assign o_ts_valid = !i_in_sof && !in_ts_done_r && i_tag_valid && in_cand &&
-        in_action.enqueue && set_ok_r && time_ok_r && !i_desc.malformed;
+    // The cycle of the next start still shows this frame, so a tag that
+    // completes in the last data word is not lost.
+    assign o_ts_valid = !in_ts_done_r && i_tag_valid && in_cand && in_action.enqueue &&
+        set_ok_r && time_ok_r && !i_desc.malformed;
     assign o_ts_desc = i_desc;
   end else begin : g_ts_out
     // the leaving frame, once the rounded time of day is ready
@@ -878,6 +900,10 @@ module agr_edit
   // the second correction word always follows a loaded value
   a_corr_next_loaded :
   assert property (place_corr_next |-> corr_loaded_r);
+
+  // checksum bytes go to UDP frames only
+  a_csum_udp :
+  assert property (csum_mask != '0 |-> class_udp && lead_open_r);
 
   // a lost frame is never edited
   a_lost_unedited :

@@ -184,7 +184,7 @@ module agr_path
   gmii_word_t         edit_word;
   logic        [ 7:0] edit_mask;
   logic               force_error;
-  // read by the ingress checks only
+  // read by the ingress checks and the testbench only
   /* verilator lint_off UNUSEDSIGNAL */
   logic               corr_write;
   logic               lead_superseded;
@@ -342,11 +342,12 @@ module agr_path
   a_ctrl_data_kept :
   assert property (((o_word.data ^ last_r5.data) & last_ctrl_bits) == '0);
 
-  // On close ingress frames the last correction word of a frame may load R6
-  // in the cycle of the next frame's sample, never after it.
+  // On close ingress frames the correction add of a frame may read the time
+  // operands in the cycle of the next frame's sample, never after it. A UDP
+  // frame places its registered sum later, so only the add is checked.
   if (INGRESS) begin : g_close_frames
     a_close_frames :
-    assert property (corr_write |-> !lead_superseded);
+    assert property (corr_load |-> !lead_superseded);
   end
 `endif
 

@@ -165,6 +165,7 @@ module tb_agr_csum;
   int           trailer_fcs_word;
   int           trailer_origin_word;
   int           trailer_padded;
+  int           trailer_beyond;
 
   function automatic void push_byte(bit ctrl, byte unsigned value);
     stream_ctrl.push_back(ctrl);
@@ -425,6 +426,8 @@ module tb_agr_csum;
     int            fcs_loff;
     logic   [15:0] csum_old;
     logic   [ 7:0] next_header;
+    logic          beyond;
+    int            keep;
 
     // gap, then a start in lane 0 or lane 4
     while (stream_ctrl.size() % 4 != 0) push_byte(1'b1, CH_IDLE);
@@ -520,13 +523,23 @@ module tb_agr_csum;
     if (frame.desc.trailer) frame.desc.csum_off = loff_t'(frame.trailer_offset + line_base);
     frame.ready_word = frame.start_word + 1 + (ptp_offset + PTP_CORR + PTP_CORR_BYTES - 1 + line_base) / 8 - 3;
 
-    frame.expect_write = frame.desc.trailer && !frame.cancel &&
+    // Some frames end in the word before their trailer word, though the UDP
+    // length says otherwise. Nothing is written, in this frame or the next.
+    beyond = kind == CASE_IPV6 && pick(0, 7) == 0;
+
+    frame.expect_write = frame.desc.trailer && !frame.cancel && !beyond &&
         (frame.corr_en || frame.flags_clr || frame.origin_en);
     frame.edited = apply_edits(data, frame, ptp_offset);
     frame.expect_value = trailer_reference(data, frame.edited, frame, ptp_offset);
     frame.trailer_seen = get_word(data, frame.trailer_offset);
     frame.writes = 0;
     frames.push_back(frame);
+
+    if (beyond) begin
+      keep = 8 * ((frame.trailer_offset + line_base) / 8 - 1) + pick(0, 7) - FCS_BYTES - line_base;
+      while (data.size() > keep) void'(data.pop_back());
+      if (frame.corr_en || frame.flags_clr || frame.origin_en) trailer_beyond++;
+    end
 
     // coverage
     trailer_loff = frame.trailer_offset + line_base;
@@ -590,6 +603,7 @@ module tb_agr_csum;
     trailer_fcs_word = 0;
     trailer_origin_word = 0;
     trailer_padded = 0;
+    trailer_beyond = 0;
     ipv6_checked = 0;
 
     // reference self-check on the example of RFC 1071
@@ -761,6 +775,10 @@ module tb_agr_csum;
       errors++;
     end
     if (ipv6_checked == 0) errors++;
+    if (trailer_beyond == 0) begin
+      $error("no frame ended ahead of its trailer");
+      errors++;
+    end
 
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED tb_agr_csum");

@@ -119,6 +119,7 @@ module tb_agr_path;
     bit               csum_zero;
     int               min_len;
     int               error_at;
+    byte unsigned     error_char;
     int               cut_len;
     bit               bad_fcs;
     int               gap;
@@ -145,6 +146,7 @@ module tb_agr_path;
     frame.csum_zero  = 1'b0;
     frame.min_len    = 64;
     frame.error_at   = -1;
+    frame.error_char = CH_ERROR;
     frame.cut_len    = -1;
     frame.bad_fcs    = 1'b0;
     frame.gap        = 12;
@@ -184,6 +186,8 @@ module tb_agr_path;
     int                            count_cut;
     int                            count_rollover;
     int                            count_unterminated;
+    int                            count_trailer;
+    int                            count_trailer_cut;
 
     logic             [ LANES-1:0] lane_ctrl;
     logic             [DATA_W-1:0] lane_data;
@@ -208,6 +212,8 @@ module tb_agr_path;
       count_cut          = 0;
       count_rollover     = 0;
       count_unterminated = 0;
+      count_trailer      = 0;
+      count_trailer_cut  = 0;
       lane               = 0;
     endfunction
 
@@ -434,7 +440,7 @@ module tb_agr_path;
       csum_source = old_bytes;
       if (frame.error_at >= 0 && frame.error_at < length) begin
         is_ctrl[frame.error_at]   = 1'b1;
-        old_bytes[frame.error_at] = CH_ERROR;
+        old_bytes[frame.error_at] = frame.error_char;
       end
       new_bytes = old_bytes;
 
@@ -540,6 +546,43 @@ module tb_agr_path;
       end
       wrote = flags_done || corr_done || origin_done;
 
+      // UDP/IPv6 trailer, the last field: trailer' = trailer + sum(m) - sum(m')
+      // over the edited words, byte-swapped at an odd offset from the UDP header
+      if (frame.kind == KIND_IPV6 && class_ok && (corr_en || insert_en) && !stop) begin
+        int        trailer;
+        int        place;
+        bit [31:0] delta_sum;
+        bit [15:0] inverse;
+        bit [15:0] delta;
+        bit [15:0] value;
+        trailer = udp + 8 + frame.msg_len + frame.udp_extra - 2;
+        if (!span_ok(is_ctrl, length, long_frame, trailer, trailer + 5)) begin
+          stop = 1'b1;
+          count_trailer_cut++;
+        end else begin
+          delta_sum = 0;
+          for (int index = 0; index < 20; index += 2) begin
+            bit take;
+            take = (index < 2 && flags_done) || (index >= 2 && index < 10 && corr_done) ||
+                (index >= 10 && origin_done);
+            // 16-bit words, inverted before they widen
+            place = ptp + 6 + index + ((index >= 10) ? 18 : 0);
+            if (take) begin
+              inverse = ~{old_bytes[place], old_bytes[place+1]};
+              delta_sum += 32'(inverse);
+              delta_sum += 32'({new_bytes[place], new_bytes[place+1]});
+            end
+          end
+          delta = ones_fold(delta_sum);
+          if ((trailer - udp) % 2 == 1) delta = {delta[7:0], delta[15:8]};
+          inverse = ~{old_bytes[trailer], old_bytes[trailer+1]};
+          value = ~ones_fold(32'(inverse) + 32'(delta));
+          new_bytes[trailer] = value[15:8];
+          new_bytes[trailer+1] = value[7:0];
+          count_trailer++;
+        end
+      end
+
       // UDP/IPv4 checksum, with the old originTimestamp counted as zero
       if (frame.kind == KIND_IPV4 && wrote && !frame.csum_zero) begin
         bit [31:0] extra;
@@ -586,6 +629,8 @@ module tb_agr_path;
         force_error = ingress && cand && !frame.no_term && (!settings_valid ||
             (op_time && !corr_done));
       end
+      // the error character only replaces a data byte
+      if (length >= 1 && is_ctrl[length-1]) force_error = 1'b0;
       event_exp = '0;
       if (errored) event_exp.errored = 1'b1;
       else if (cand && !lost && wrote) event_exp.edited = 1'b1;
@@ -767,6 +812,60 @@ module tb_agr_path;
     end
     return frame;
   endfunction
+
+  // An IPv6 frame whose UDP length places the trailer past its own end,
+  // followed in the next word by an 18-byte L2 candidate. The trailer is
+  // cancelled and the next frame keeps its bytes.
+  task automatic send_trailer_spill(path_stream stream, int extra, int cut, bit upper,
+                                    bit next_upper);
+    frame_t frame;
+    int     term_lane;
+    // the next start goes to the word after the terminate
+    term_lane       = (cut + (upper ? 4 : 0)) % LANES;
+    frame           = frame_default();
+    frame.kind      = KIND_IPV6;
+    frame.udp_extra = extra;
+    frame.cut_len   = cut;
+    frame.lane4     = upper;
+    frame.gap       = (next_upper && term_lane < 3) ? 4 - term_lane : 1;
+    stream.send(frame);
+    // a correction action without QUEUE, since a runt pushes no entry
+    frame          = frame_default();
+    frame.msg_type = 2;
+    frame.min_len  = 0;
+    frame.cut_len  = 18;
+    frame.lane4    = next_upper;
+    stream.send(frame);
+  endtask
+
+  // UDP/IPv6 trailers that fit, at even and odd offsets
+  task automatic send_trailers(path_stream stream, int msg_type);
+    frame_t frame;
+    for (int extra = 2; extra <= 5; extra++) begin
+      frame           = frame_default();
+      frame.kind      = KIND_IPV6;
+      frame.udp_extra = extra;
+      frame.msg_type  = msg_type;
+      frame.two_step  = extra[0];
+      frame.lane4     = extra[1];
+      frame.vlans     = extra % 3;
+      stream.send(frame);
+    end
+  endtask
+
+  // trailer spills on one stream, type 0 having a correction action
+  task automatic send_spills(path_stream stream);
+    // trailer in the word after the terminate word, split over two words or not
+    send_trailer_spill(stream, 7, 97, 1'b0, 1'b0);
+    send_trailer_spill(stream, 8, 105, 1'b0, 1'b1);
+    send_trailer_spill(stream, 7, 100, 1'b1, 1'b0);
+    send_trailer_spill(stream, 8, 103, 1'b1, 1'b1);
+    send_trailer_spill(stream, 8, 97, 1'b1, 1'b0);
+    // trailer in the last words, the frame ending inside its guard bytes
+    for (int cut = 107; cut <= 111; cut++) begin
+      send_trailer_spill(stream, 2 + cut % 2, cut, cut[1], cut[2]);
+    end
+  endtask
 
   task automatic build_streams();
     frame_t frame;
@@ -952,6 +1051,11 @@ module tb_agr_path;
     frame.vlans   = 2;
     frame.cut_len = 22 + 60 + 8 + 8 + 4;
     tx.send(frame);
+
+    // IPv6 trailers, and trailers past the frame end with a frame right after
+    send_trailers(tx, 0);
+    send_trailers(tx, 1);
+    send_spills(tx);
 
     // bad incoming FCS stays bad, malformed header, IPv6 without trailer,
     // other traffic
@@ -1178,6 +1282,10 @@ module tb_agr_path;
     next.kind     = KIND_OTHER;
     rx.send_displaced(frame, next);
 
+    // IPv6 trailers, and trailers past the frame end with a frame right after
+    send_trailers(rx, 0);
+    send_spills(rx);
+
     // every candidate takes the error character while settings are invalid
     rx.idle_words(10);
     rx.settings_valid = 1'b0;
@@ -1199,6 +1307,25 @@ module tb_agr_path;
     rx.idle_words(10);
     for (int index = 0; index < 60; index++) rx.send(random_frame(1'b1));
     rx.idle_words(20);
+
+    // A broken stream with an idle in place of the last FCS byte of a frame
+    // that needs the error character. The idle is kept. This disarms the
+    // bound stream checks, so it comes last.
+    rx.time_valid = 1'b0;
+    rx.idle_words(10);
+    frame            = frame_default();
+    frame.error_at   = 63;
+    frame.error_char = CH_IDLE;
+    rx.send(frame);
+    frame            = frame_default();
+    frame.lane4      = 1'b1;
+    frame.min_len    = 70;
+    frame.error_at   = 69;
+    frame.error_char = CH_IDLE;
+    rx.send(frame);
+    rx.idle_words(10);
+    rx.time_valid = 1'b1;
+    rx.idle_words(10);
 
     // equal lengths
     while (tx.cycle() < rx.cycle()) tx.idle_words(1);
@@ -1393,6 +1520,10 @@ module tb_agr_path;
     expect_least("ingress edited", rx.count_edited, 8);
     expect_least("ingress error character", rx.count_forced, 8);
     expect_least("ingress displaced runt", rx.count_lost, 1);
+    expect_least("egress trailer", tx.count_trailer, 8);
+    expect_least("egress trailer cut", tx.count_trailer_cut, 10);
+    expect_least("ingress trailer", rx.count_trailer, 4);
+    expect_least("ingress trailer cut", rx.count_trailer_cut, 10);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
 
