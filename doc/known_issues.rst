@@ -68,15 +68,15 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 72,528 cells. The eight paths take 63,912, mostly the FCS matrices and
+     - Missed. make synth reports 71,876 cells. The eight paths take 63,260, mostly the FCS matrices and
        the correction and checksum adders.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - make synth reports 8,700 without the followers, the queue and the event unit, whose allocations
+     - make synth reports 8,724 without the followers, the queue and the event unit, whose allocations
        add 2,650, so the target is expected to be missed. Each path holds about 430 flip-flops besides its
        delay line, against an allocation of 320.
    * - 2.56 ns on every clock (make synth)
-     - Met with 1 ps to spare by the synthesis tool's layout estimate, on the checksum accumulator. The
-       margin is thin, and by ideal clocks before repair the worst endpoint is at -153 ps. No layout has
+     - Met with 3 ps to spare by the synthesis tool's layout estimate, on the time-of-day update. The
+       margin is thin, and by ideal clocks before repair the worst endpoint is at -177 ps. No layout has
        been run, so the slow and fast corners after routing are not known.
    * - coverage and pnr make targets
      - Not present. They join once every unit runs at the top level. Gate-level simulation and the

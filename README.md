@@ -85,10 +85,10 @@ figures leave them out.
 | --- | --- | --- | --- |
 | Added latency | 6 cycles for every word of every test | exactly 6 | test |
 | Line rate | 64-byte frames at minimum gap on four ports, both directions, every frame checked | line rate | test (top.line_rate) |
-| Cells | 71,684 | at most 60,000 | synth |
+| Cells | 71,876 | at most 60,000 | synth |
 | Flip-flops | 8,724 | at most 10,000 | synth |
-| Clock | met with 1 ps to spare by the layout estimate | 2.56 ns | synth |
-| One egress path | 8,814 cells, 940 flip-flops (432 in the delay line) | | synth-path |
+| Clock | met with 3 ps to spare by the layout estimate | 2.56 ns | synth |
+| One egress path | 8,836 cells, 940 flip-flops (432 in the delay line) | | synth-path |
 | Planted faults | 26 caught by their test, 2 by a bounded proof, 2 waived | 30 | mutants |
 
 The cell target is missed and the flip-flop target is expected to be missed once the remaining units are
