@@ -86,10 +86,10 @@ The targets and checks below have not been met or not yet run.
        at MAX_VLAN 0. The bytes outside the declared fields are proved only to depth 30 (about 23 words),
        only for frames that end with a terminate, and not at MAX_VLAN 1 or 2. The queue proof waits for
        the queue.
-   * - Mutants M027 and M029 (reset values in agr_edit)
-     - They survive their test and are accepted by an equivalence proof bounded to 12 cycles after reset
-       (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset. An unbounded
-       proof did not finish.
+   * - Mutants M023, M027 and M029 (reset values in agr_csum and agr_edit)
+     - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
+       after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.
+       An unbounded proof did not finish.
    * - Mutants M001 and M022
      - Waived as equivalent by reasoning, with the reasons in dv/mutants/waivers.txt. No waiver is left for
        later draws.

@@ -89,7 +89,7 @@ figures leave them out.
 | Flip-flops | 8,724 | at most 10,000 | synth |
 | Clock | met with 3 ps to spare by the layout estimate | 2.56 ns | synth |
 | One egress path | 8,836 cells, 940 flip-flops (432 in the delay line) | | synth-path |
-| Planted faults | 26 caught by their test, 2 by a bounded proof, 2 waived | 30 | mutants |
+| Planted faults | 25 caught by their test, 3 accepted by a proof bounded to 12 cycles, 2 waived | 30 | mutants |
 
 The cell target is missed and the flip-flop target is expected to be missed once the remaining units are
 built. doc/known_issues.rst gives the details.
