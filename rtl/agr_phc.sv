@@ -3,17 +3,22 @@
 // ============================================================================
 module agr_phc
   import agr_pkg::*;
-(
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  reg_req_t        i_reg,
-    output logic     [31:0] o_reg_rdata,
-    output logic            o_reg_err,
-    output tod_t            o_tod,
-    output corr_t           o_res,
-    output logic     [11:0] o_res_gray,
-    output logic     [ 1:0] o_epoch_gray,
-    output logic            o_step_pulse
+#(
+    parameter int NUM_PORTS = 4
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  reg_req_t                 i_reg,
+    output logic     [         31:0] o_reg_rdata,
+    output logic                     o_reg_err,
+    output tod_t                     o_tod,
+    output corr_t                    o_res,
+    output logic     [         11:0] o_res_gray,
+    output logic     [          1:0] o_epoch_gray,
+    output logic                     o_step_pulse,
+    input  logic     [NUM_PORTS-1:0] i_snap_req,
+    output logic     [NUM_PORTS-1:0] o_snap_ack,
+    output corr_t                    o_snap
 );
 
   // ==========================================================================
@@ -124,6 +129,8 @@ module agr_phc
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
   logic step_pulse_r;
   logic [GRAY_W-1:0] res_gray_r, res_gray_nxt;
+  logic [NUM_PORTS-1:0] snap_ack_r, snap_ack_nxt;
+  corr_t snap_r, snap_nxt;
 
   // ==========================================================================
   // Access decode and refusals
@@ -556,6 +563,30 @@ module agr_phc
   assign res_gray_nxt = to_gray(res_nxt[GRAY_LSB+:GRAY_W]);
 
   // ==========================================================================
+  // Acquisition snapshot
+  // ==========================================================================
+  // One register serves every follower, one handshake at a time. The
+  // snapshot is taken only while no acknowledge is high, so it stays
+  // unchanged for the whole handshake.
+  logic snap_busy;
+  logic [NUM_PORTS-1:0] snap_grant;
+
+  assign snap_busy  = snap_ack_r != '0;
+  assign snap_grant = i_snap_req & (~i_snap_req + 1'b1);
+
+  always_comb begin
+    snap_nxt = snap_r;
+    if (snap_busy) begin
+      snap_ack_nxt = snap_ack_r & i_snap_req;
+    end else begin
+      snap_ack_nxt = snap_grant;
+      if (i_snap_req != '0) begin
+        snap_nxt = o_res;
+      end
+    end
+  end
+
+  // ==========================================================================
   // State
   // ==========================================================================
   always_ff @(posedge i_clk) begin
@@ -581,6 +612,7 @@ module agr_phc
       epoch_gray_r  <= '0;
       step_pulse_r  <= 1'b0;
       res_gray_r    <= '0;
+      snap_ack_r    <= '0;
     end else begin
       tod_r         <= tod_nxt;
       res_r         <= res_nxt;
@@ -603,7 +635,13 @@ module agr_phc
       epoch_gray_r  <= epoch_gray_nxt;
       step_pulse_r  <= jump_fire;
       res_gray_r    <= res_gray_nxt;
+      snap_ack_r    <= snap_ack_nxt;
     end
+  end
+
+  // The snapshot is read only under an acknowledge, so it needs no reset.
+  always_ff @(posedge i_clk) begin
+    snap_r <= snap_nxt;
   end
 
   // ==========================================================================
@@ -614,6 +652,8 @@ module agr_phc
   assign o_res_gray = res_gray_r;
   assign o_epoch_gray = epoch_gray_r;
   assign o_step_pulse = step_pulse_r;
+  assign o_snap_ack = snap_ack_r;
+  assign o_snap = snap_r;
 
   // ==========================================================================
   // Assertions
@@ -699,6 +739,14 @@ module agr_phc
       slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0]));
   a_slew_shrinks :
   assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
+
+  // acquisition snapshot
+  a_snap_one :
+  assert property ($onehot0(o_snap_ack));
+  a_snap_hold :
+  assert property (o_snap_ack != '0 |=> $stable(o_snap));
+  a_snap_rise :
+  assert property (past_valid_r |-> (o_snap_ack & ~$past(o_snap_ack) & ~$past(i_snap_req)) == '0);
 
   // register access
   a_access_one :

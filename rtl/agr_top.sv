@@ -56,16 +56,21 @@ module agr_top
   // ==========================================================================
   // Time of day
   // ==========================================================================
-  reg_req_t        phc_reg;
-  logic     [31:0] phc_rdata;
-  logic            phc_err;
-  tod_t            tod;
-  corr_t           res;
-  logic     [11:0] res_gray;
-  logic     [ 1:0] epoch_gray;
-  logic            step_pulse;
+  reg_req_t                 phc_reg;
+  logic     [         31:0] phc_rdata;
+  logic                     phc_err;
+  tod_t                     tod;
+  corr_t                    res;
+  logic     [         11:0] res_gray;
+  logic     [          1:0] epoch_gray;
+  logic                     step_pulse;
+  logic     [NUM_PORTS-1:0] snap_req;
+  logic     [NUM_PORTS-1:0] snap_ack;
+  corr_t                    snap;
 
-  agr_phc u_phc (
+  agr_phc #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_phc (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_reg       (phc_reg),
@@ -75,7 +80,10 @@ module agr_top
       .o_res       (res),
       .o_res_gray  (res_gray),
       .o_epoch_gray(epoch_gray),
-      .o_step_pulse(step_pulse)
+      .o_step_pulse(step_pulse),
+      .i_snap_req  (snap_req),
+      .o_snap_ack  (snap_ack),
+      .o_snap      (snap)
   );
 
   // ==========================================================================
@@ -231,10 +239,11 @@ module agr_top
   // are held inactive and their inputs are left open.
   assign o_pps    = 1'b0;
   assign o_strobe = 1'b0;
+  assign snap_req = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{i_event, res_gray, epoch_gray};
+  assign unused_later = ^{i_event, res_gray, epoch_gray, snap_ack, snap};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

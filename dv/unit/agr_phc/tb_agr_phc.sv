@@ -10,6 +10,8 @@ module tb_agr_phc;
   localparam int CLOCK_HALF = 5;
   localparam int RANDOM_CYCLES = 60000;
   localparam int RES_FLAG_GROUPS = 5;
+  localparam int SNAP_PORTS = 4;
+  localparam int SNAP_RANDOM_CYCLES = 6000;
 
   localparam logic [11:0] A_CMD = 12'h100;
   localparam logic [11:0] A_STATUS = 12'h104;
@@ -37,18 +39,23 @@ module tb_agr_phc;
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic            clk;
-  logic            rst_n;
-  reg_req_t        req;
-  logic     [31:0] rdata;
-  logic            err;
-  tod_t            tod;
-  corr_t           res;
-  logic     [11:0] res_gray;
-  logic     [ 1:0] epoch_gray;
-  logic            step_pulse;
+  logic                      clk;
+  logic                      rst_n;
+  reg_req_t                  req;
+  logic     [          31:0] rdata;
+  logic                      err;
+  tod_t                      tod;
+  corr_t                     res;
+  logic     [          11:0] res_gray;
+  logic     [           1:0] epoch_gray;
+  logic                      step_pulse;
+  logic     [SNAP_PORTS-1:0] snap_req;
+  logic     [SNAP_PORTS-1:0] snap_ack;
+  corr_t                     snap;
 
-  agr_phc dut (
+  agr_phc #(
+      .NUM_PORTS(SNAP_PORTS)
+  ) dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_reg       (req),
@@ -58,7 +65,10 @@ module tb_agr_phc;
       .o_res       (res),
       .o_res_gray  (res_gray),
       .o_epoch_gray(epoch_gray),
-      .o_step_pulse(step_pulse)
+      .o_step_pulse(step_pulse),
+      .i_snap_req  (snap_req),
+      .o_snap_ack  (snap_ack),
+      .o_snap      (snap)
   );
 
   initial begin
@@ -103,6 +113,9 @@ module tb_agr_phc;
   longint m_edge;
   logic [1:0] m_epoch;
   bit m_pulse;
+  logic [SNAP_PORTS-1:0] m_snap_ack;
+  logic [SNAP_PORTS-1:0] m_snap_fell;
+  logic [63:0] m_snap;
 
   // coverage of the cases the test must reach
   int n_roll_up;
@@ -122,6 +135,13 @@ module tb_agr_phc;
   int n_refuse_nsec;
   int n_refuse_unmapped;
   int n_res_top_carry;
+  int n_snap_captures;
+  int n_snap_contended;
+  int n_snap_regrant;
+  int n_snap_held;
+  int n_snap_abandoned;
+  int n_snap_reset_busy;
+  int n_snap_port[SNAP_PORTS];
 
   function automatic logic [47:0] m_sec();
     return 48'((m_time >> 32) / NS_PER_S);
@@ -175,6 +195,37 @@ module tb_agr_phc;
     m_edge = 0;
     m_epoch = '0;
     m_pulse = 0;
+    m_snap_ack = '0;
+    m_snap_fell = '0;
+    m_snap = '0;
+  endtask
+
+  function automatic logic [SNAP_PORTS-1:0] lowest_port(input logic [SNAP_PORTS-1:0] requests);
+    for (int port = 0; port < SNAP_PORTS; port++) begin
+      if (requests[port]) return SNAP_PORTS'(1) << port;
+    end
+    return '0;
+  endfunction
+
+  // snapshot handshake at one edge, from the counter before the edge
+  task automatic m_snap_step(input logic [79:0] res_before, input logic [79:0] res_after);
+    logic [SNAP_PORTS-1:0] fell;
+    fell = '0;
+    if (m_snap_ack != '0) begin
+      fell = m_snap_ack & ~snap_req;
+      if (fell == '0 && res_before[79:16] != res_after[79:16]) n_snap_held++;
+      m_snap_ack = m_snap_ack & snap_req;
+    end else if (snap_req != '0) begin
+      m_snap_ack = lowest_port(snap_req);
+      m_snap = res_before[79:16];
+      n_snap_captures++;
+      if ((snap_req & ~m_snap_ack) != '0) n_snap_contended++;
+      if ((m_snap_ack & m_snap_fell) != '0) n_snap_regrant++;
+      for (int port = 0; port < SNAP_PORTS; port++) begin
+        if (m_snap_ack[port]) n_snap_port[port]++;
+      end
+    end
+    m_snap_fell = fell;
   endtask
 
   function automatic logic signed [127:0] m_slew_amount();
@@ -283,6 +334,7 @@ module tb_agr_phc;
     m_remaining = m_remaining - amount;
     m_res = m_res + m_incr() [79:0];
     if (m_res[79:74] != res_before[79:74]) n_res_top_carry++;
+    m_snap_step(res_before, m_res);
 
     // coverage of second changes
     if (!fire) begin
@@ -373,6 +425,12 @@ module tb_agr_phc;
       fail($sformatf("epoch gray %02b expected %02b", epoch_gray, epoch_gray_of(m_epoch)));
     end
     if (step_pulse !== m_pulse) fail($sformatf("step pulse %b expected %b", step_pulse, m_pulse));
+    if (snap_ack !== m_snap_ack) begin
+      fail($sformatf("snapshot acknowledge %b expected %b", snap_ack, m_snap_ack));
+    end
+    if (m_snap_ack != '0 && snap !== m_snap) begin
+      fail($sformatf("snapshot %016h expected %016h", snap, m_snap));
+    end
   endtask
 
   // one cycle, with or without an access
@@ -815,6 +873,137 @@ module tb_agr_phc;
   endtask
 
   // ==========================================================================
+  // Acquisition snapshot
+  // ==========================================================================
+  task automatic expect_ack(input logic [SNAP_PORTS-1:0] ack);
+    if (snap_ack !== ack) fail($sformatf("snapshot acknowledge %b, directed %b", snap_ack, ack));
+  endtask
+
+  // Each port follows the four-phase protocol, and at times gives up a
+  // request before it is served or drops it for a single cycle.
+  task automatic snap_random_drive();
+    for (int port = 0; port < SNAP_PORTS; port++) begin
+      if (!snap_req[port]) begin
+        if (rnd(6) == 0) snap_req[port] = 1'b1;
+      end else if (m_snap_ack[port]) begin
+        if (rnd(5) == 0) snap_req[port] = 1'b0;
+      end else if (rnd(30) == 0) begin
+        snap_req[port] = 1'b0;
+        n_snap_abandoned++;
+      end
+    end
+  endtask
+
+  task automatic test_snapshot();
+    preset_residence({16'(rnd64()), rnd64()});
+
+    // one port at a time
+    for (int port = 0; port < SNAP_PORTS; port++) begin
+      snap_req[port] = 1'b1;
+      idle(1);
+      expect_ack(SNAP_PORTS'(1) << port);
+      idle(1 + rnd(6));
+      snap_req[port] = 1'b0;
+      idle(1);
+      expect_ack('0);
+      idle(1);
+    end
+
+    // all at once, served lowest first
+    snap_req = '1;
+    idle(1);
+    for (int port = 0; port < SNAP_PORTS; port++) begin
+      expect_ack(SNAP_PORTS'(1) << port);
+      idle(1 + rnd(4));
+      snap_req[port] = 1'b0;
+      idle(1);
+      expect_ack('0);
+      idle(1);
+    end
+    idle(2);
+
+    // a lower port arriving later waits for the handshake in progress
+    snap_req = 4'b1000;
+    idle(2);
+    snap_req[0] = 1'b1;
+    idle(3);
+    expect_ack(4'b1000);
+    snap_req[3] = 1'b0;
+    idle(2);
+    expect_ack(4'b0001);
+    snap_req[2] = 1'b1;
+    idle(2);
+    snap_req[0] = 1'b0;
+    idle(2);
+    expect_ack(4'b0100);
+    snap_req[2] = 1'b0;
+    idle(2);
+
+    // dropped for one cycle and raised again
+    snap_req = 4'b0100;
+    idle(3);
+    snap_req = '0;
+    idle(1);
+    snap_req = 4'b0100;
+    idle(1);
+    expect_ack(4'b0100);
+    idle(3);
+    snap_req = 4'b0110;
+    idle(1);
+    snap_req = 4'b0010;
+    idle(1);
+    expect_ack('0);
+    idle(1);
+    expect_ack(4'b0010);
+    snap_req = '0;
+    idle(2);
+
+    // given up before it is served
+    snap_req = 4'b0011;
+    idle(1);
+    expect_ack(4'b0001);
+    snap_req[1] = 1'b0;
+    n_snap_abandoned++;
+    idle(2);
+    snap_req[0] = 1'b0;
+    idle(3);
+    expect_ack('0);
+
+    // core reset in the middle of a handshake, the request held through it
+    snap_req = 4'b0010;
+    idle(4);
+    expect_ack(4'b0010);
+    n_snap_reset_busy++;
+    apply_reset(3);
+    expect_ack('0);
+    idle(1);
+    expect_ack(4'b0010);
+    idle(6);
+    snap_req = '0;
+    idle(1);
+    snap_req = 4'b1010;
+    idle(4);
+    snap_req = '0;
+    idle(2);
+
+    // random handshakes among register traffic and resets
+    for (int index = 0; index < SNAP_RANDOM_CYCLES; index++) begin
+      snap_random_drive();
+      if (rnd(800) == 0) begin
+        if (m_snap_ack != '0) n_snap_reset_busy++;
+        apply_reset(3 + rnd(3));
+      end else if (rnd(4) == 0) begin
+        random_access();
+      end else begin
+        idle(1);
+      end
+    end
+    snap_req = '0;
+    idle(2);
+    wait_idle();
+  endtask
+
+  // ==========================================================================
   // Random sequences
   // ==========================================================================
   function automatic logic [29:0] random_nsec();
@@ -892,6 +1081,7 @@ module tb_agr_phc;
     if (rng_state == 0) rng_state = 1;
     cycle_count = 0;
     req = '0;
+    snap_req = '0;
     m_reset();
     n_roll_up = 0;
     n_roll_down = 0;
@@ -910,6 +1100,13 @@ module tb_agr_phc;
     n_refuse_nsec = 0;
     n_refuse_unmapped = 0;
     n_res_top_carry = 0;
+    n_snap_captures = 0;
+    n_snap_contended = 0;
+    n_snap_regrant = 0;
+    n_snap_held = 0;
+    n_snap_abandoned = 0;
+    n_snap_reset_busy = 0;
+    foreach (n_snap_port[port]) n_snap_port[port] = 0;
 
     apply_reset(5);
     phase = "reset_values";
@@ -934,6 +1131,8 @@ module tb_agr_phc;
     test_residence_carries();
     phase = "reset_in_traffic";
     test_reset_in_traffic();
+    phase = "snapshot";
+    test_snapshot();
     phase = "random";
     test_random();
 
@@ -954,6 +1153,13 @@ module tb_agr_phc;
     require(n_refuse_nsec, "refusal: shadow nanoseconds out of range");
     require(n_refuse_unmapped, "refusal: unmapped word");
     require(n_res_top_carry, "residence carry into the top group");
+    require(n_snap_captures, "snapshot capture");
+    require(n_snap_contended, "snapshot with several requests");
+    require(n_snap_regrant, "snapshot request dropped and raised again");
+    require(n_snap_held, "snapshot held while the counter moves");
+    require(n_snap_abandoned, "snapshot request given up");
+    require(n_snap_reset_busy, "core reset during a snapshot handshake");
+    foreach (n_snap_port[port]) require(n_snap_port[port], $sformatf("snapshot on port %0d", port));
     $display("TEST PASSED agr_phc");
     $finish;
   end
