@@ -8,6 +8,7 @@ rtl/agr_tscalc.sv
 rtl/agr_edit.sv
 rtl/agr_path.sv
 dv/formal/agr_fv_frame_map.sv
+dv/formal/agr_fv_path_shadow.sv
 dv/formal/agr_fv_path_ctrl.sv
 dv/formal/agr_fv_path_fields.sv
 dv/unit/agr_path/tb_agr_path.sv
