@@ -98,18 +98,7 @@ module tb_agr_csum;
   // ==========================================================================
   // Random numbers
   // ==========================================================================
-  int unsigned rng_state;
-
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int pick(int low, int high);
-    return low + int'(next_random() % unsigned'(high - low + 1));
-  endfunction
+  `include "agr_tb_random.svh"
 
   // ==========================================================================
   // Reference checksum
@@ -583,7 +572,6 @@ module tb_agr_csum;
   // ==========================================================================
   // Run
   // ==========================================================================
-  int         seed;
   int         words;
   int         errors;
   int         current;
@@ -595,9 +583,7 @@ module tb_agr_csum;
   gmii_word_t word_now;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h9E37_79B9 ^ seed;
-    if (rng_state == 0) rng_state = 1;
+    seed_random();
     errors = 0;
     option_frames = 0;
     trailer_fcs_word = 0;

@@ -53,18 +53,7 @@ module tb_agr_fcs;
   // ==========================================================================
   // Random numbers
   // ==========================================================================
-  int unsigned rng_state;
-
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int pick(int low, int high);
-    return low + int'(next_random() % unsigned'(high - low + 1));
-  endfunction
+  `include "agr_tb_random.svh"
 
   // ==========================================================================
   // Reference CRC-32
@@ -263,16 +252,13 @@ module tb_agr_fcs;
   // ==========================================================================
   // Run
   // ==========================================================================
-  int         seed;
   int         words;
   int         next_frame;
   int         errors;
   gmii_word_t expected;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 32'h9E37_79B9 ^ seed;
-    if (rng_state == 0) rng_state = 1;
+    seed_random();
     errors = 0;
     next_frame = 0;
     forced_tails = 0;
