@@ -37,8 +37,6 @@ module agr_phc
   localparam int SLEW_MAG_W = SLEW_TOTAL_W + FRAC_W;
   localparam int SLEW_LOW_W = SLEW_MAG_W / 2;
   localparam int SLEW_HIGH_W = SLEW_MAG_W - SLEW_LOW_W;
-  localparam int GRAY_W = 12;
-  localparam int RES_GRAY_LSB = 18;
   localparam int GRAY_LSB = RES_HIDDEN_W + RES_GRAY_LSB;
   localparam int HOLD_W = 6;
   localparam int BORROW_W = 9;
@@ -128,7 +126,7 @@ module agr_phc
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
   logic step_pulse_r;
-  logic [GRAY_W-1:0] res_gray_r, res_gray_nxt;
+  logic [RES_GRAY_W-1:0] res_gray_r, res_gray_nxt;
   logic [NUM_PORTS-1:0] snap_ack_r, snap_ack_nxt;
   corr_t snap_r, snap_nxt;
 
@@ -516,7 +514,7 @@ module agr_phc
   // ==========================================================================
   // Residence counter
   // ==========================================================================
-  function automatic logic [GRAY_W-1:0] to_gray(input logic [GRAY_W-1:0] value);
+  function automatic logic [RES_GRAY_W-1:0] to_gray(input logic [RES_GRAY_W-1:0] value);
     return value ^ (value >> 1);
   endfunction
 
@@ -560,7 +558,7 @@ module agr_phc
   end
 
   assign res_nxt = RES_W'({res_high_nxt, res_low_sum[RES_LOW_W-1:0]});
-  assign res_gray_nxt = to_gray(res_nxt[GRAY_LSB+:GRAY_W]);
+  assign res_gray_nxt = to_gray(res_nxt[GRAY_LSB+:RES_GRAY_W]);
 
   // ==========================================================================
   // Acquisition snapshot
@@ -664,7 +662,7 @@ module agr_phc
   default disable iff (!i_rst_n);
 
   logic past_valid_r;
-  logic [GRAY_W-1:0] res_gray_past_r;
+  logic [RES_GRAY_W-1:0] res_gray_past_r;
   logic [1:0] epoch_gray_past_r;
   logic res_gray_single;
   logic epoch_gray_single;
@@ -707,7 +705,7 @@ module agr_phc
   a_res_gray_step :
   assert property (past_valid_r |-> res_gray_single);
   a_res_gray_value :
-  assert property (o_res_gray == to_gray(o_res[RES_GRAY_LSB+:GRAY_W]));
+  assert property (o_res_gray == to_gray(o_res[RES_GRAY_LSB+:RES_GRAY_W]));
 
   // load and step
   a_epoch_step :

@@ -163,6 +163,54 @@ package agr_pkg;
   } path_events_t;
 
   // ==========================================================================
+  // Time followers
+  // ==========================================================================
+  // residence counter bits that cross to the receive domains in Gray code
+  localparam int RES_GRAY_LSB = 18;
+  localparam int RES_GRAY_W = 12;
+  localparam int EPOCH_W = 2;
+
+  typedef logic [RES_GRAY_W-1:0] res_gray_t;
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  typedef struct packed {
+    logic [4:0]  kp_shift;
+    logic [4:0]  ki_shift;
+    logic [15:0] lock_bound;
+    logic [15:0] lock_count;
+  } tf_cfg_t;
+
+  // register reset values of TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT
+  localparam tf_cfg_t TF_CFG_RESET = '{
+      kp_shift: 5'd6,
+      ki_shift: 5'd14,
+      lock_bound: 16'h8000,
+      lock_count: 16'd4096
+  };
+
+  // ==========================================================================
+  // Two-step queue
+  // ==========================================================================
+  // TSQ_TAG layout
+  typedef struct packed {
+    logic        step;
+    logic        kind;      // event entry
+    logic [2:0]  port;      // port, or event input
+    logic        ingress;
+    logic [1:0]  msg_type;
+    logic [7:0]  domain;
+    logic [15:0] seq_id;
+  } tsq_tag_t;
+
+  // TSQ_TIME layout
+  typedef struct packed {
+    logic [1:0] sec;
+    nsec_t      nsec;
+  } tsq_time_t;
+
+  localparam int EVENT_INPUTS = 2;
+
+  // ==========================================================================
   // Register block interface (one per sub-block)
   // ==========================================================================
   localparam int REG_ADDR_W = 12;
