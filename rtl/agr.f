@@ -12,4 +12,5 @@ rtl/agr_path.sv
 rtl/agr_phc.sv
 rtl/agr_regs.sv
 rtl/agr_rxcfg.sv
+rtl/agr_tfollow.sv
 rtl/agr_top.sv

@@ -1,0 +1,528 @@
+// ============================================================================
+// agr_tfollow.sv: receive-domain copy of the residence counter
+// ============================================================================
+module agr_tfollow
+  import agr_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_core_rst_n,
+    input  res_gray_t i_res_gray,
+    input  tf_cfg_t   i_cfg,
+    input  logic      i_hold,
+    output logic      o_snap_req,
+    input  logic      i_snap_ack,
+    input  corr_t     i_snap,
+    output logic      o_heartbeat,
+    output corr_t     o_time,
+    output logic      o_locked
+);
+
+  // ==========================================================================
+  // Widths and constants
+  // ==========================================================================
+  localparam int SYNC_STAGES = 2;
+  localparam int GRAY_STAGES = 3;
+
+  // counter split: the low part takes the increment, the high part its carry
+  localparam int LOW_W = RES_GRAY_LSB + RES_GRAY_W;
+  localparam int HIGH_W = CORR_W - LOW_W;
+  localparam int INCR_W = 18;
+  localparam int ERR_W = 20;
+  localparam int INTEG_W = 9;
+  localparam int SHIFT_W = 5;
+  localparam int FILTER_W = 16;
+  localparam int FILTER_DROP = ERR_W - FILTER_W;
+  localparam int FILTER_SHIFT = 8;
+  localparam int BOUND_W = 12;
+  localparam int COUNT_W = 16;
+  localparam int AGE_LSB = 24;
+  localparam int HEARTBEAT_BIT = 25;
+
+  // 2.56 ns in 2^-16 ns
+  localparam logic [INCR_W-1:0] INCR_NOMINAL_UNITS = 18'd167772;
+
+  // Mean lag of the compared counter behind the ideal value: two receive
+  // cycles of synchronizer behind the compare, one cycle of lead of the
+  // counter, 1.28 ns of core register phase and 1.92 ns of coarse
+  // truncation (10.88 ns).
+  localparam logic [LOW_W-1:0] CROSSING_DELAY = 30'd713032;
+
+  // value loaded by the phase set, one cycle later than the compare (13.44 ns)
+  localparam logic [LOW_W-1:0] ALIGN_LEAD = 30'd880804;
+
+  // Smallest shifts: the proportional term stays within 1 ns, so the
+  // increment stays above 1.5 ns, and the integral term within 2^9.
+  localparam logic [SHIFT_W-1:0] KP_SHIFT_MIN = 5'd3;
+  localparam logic [SHIFT_W-1:0] KI_SHIFT_MIN = 5'd10;
+  localparam int INTEG_TERM_W = ERR_W - int'(KI_SHIFT_MIN);
+
+  // cycles of proportional-only pull-in after the phase set, minus one
+  localparam logic [COUNT_W-1:0] SETTLE_CYCLES = 16'd511;
+
+  typedef enum logic [2:0] {
+    ST_WAIT   = 3'd0,
+    ST_REQ    = 3'd1,
+    ST_ALIGN  = 3'd2,
+    ST_SETTLE = 3'd3,
+    ST_TRACK  = 3'd4
+  } state_e;
+
+  // ==========================================================================
+  // Crossings from the core
+  // ==========================================================================
+  logic core_rst_n_sync;
+  logic hold_sync;
+  logic ack_sync;
+  res_gray_t res_gray_sync;
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_core_rst_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_core_rst_n),
+      .o_q    (core_rst_n_sync)
+  );
+
+  // Hold and acknowledge reset high, so that only a level seen after the
+  // reset counts, never the reset value itself.
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b1)
+  ) u_hold_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_hold),
+      .o_q    (hold_sync)
+  );
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b1)
+  ) u_ack_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_snap_ack),
+      .o_q    (ack_sync)
+  );
+
+  agr_sync #(
+      .WIDTH      (RES_GRAY_W),
+      .STAGES     (GRAY_STAGES),
+      .RESET_VALUE('0)
+  ) u_gray_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_res_gray),
+      .o_q    (res_gray_sync)
+  );
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  // Only the settings bits in use cross: LOCK_BOUND is compared in 2^-12 ns.
+  // A value is used only in a cycle in which two successive synchronized
+  // samples agree. In any other cycle the loop and the lock detector keep
+  // their state, so a mixture of old and new bits never acts.
+  localparam int CFG_W = 2 * SHIFT_W + BOUND_W + COUNT_W;
+
+  logic [CFG_W-1:0] cfg_in;
+  logic [CFG_W-1:0] cfg_sync;
+  logic [CFG_W-1:0] cfg_r;
+  logic             cfg_stable;
+  logic [SHIFT_W-1:0] kp_shift;
+  logic [SHIFT_W-1:0] ki_shift;
+  logic [BOUND_W-1:0] lock_bound;
+  logic [COUNT_W-1:0] lock_count;
+
+  localparam logic [CFG_W-1:0] CFG_IN_RESET = {
+    TF_CFG_RESET.kp_shift,
+    TF_CFG_RESET.ki_shift,
+    TF_CFG_RESET.lock_bound[COUNT_W-1-:BOUND_W],
+    TF_CFG_RESET.lock_count
+  };
+
+  assign cfg_in = {i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[COUNT_W-1-:BOUND_W],
+                   i_cfg.lock_count};
+
+  agr_sync #(
+      .WIDTH      (CFG_W),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(CFG_IN_RESET)
+  ) u_cfg_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (cfg_in),
+      .o_q    (cfg_sync)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= CFG_IN_RESET;
+    end else begin
+      cfg_r <= cfg_sync;
+    end
+  end
+
+  assign cfg_stable = cfg_sync == cfg_r;
+  assign {kp_shift, ki_shift, lock_bound, lock_count} = cfg_r;
+
+  // bits 3:0 of LOCK_BOUND are below the filter resolution
+  logic unused_cfg;
+  assign unused_cfg = ^i_cfg.lock_bound[COUNT_W-BOUND_W-1:0];
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  logic ctrl_rst_n;
+
+  state_e state_r, state_nxt;
+  logic snap_req_r, snap_req_nxt;
+  corr_t time_r, time_nxt;
+  logic [INCR_W-1:0] incr_r, incr_nxt;
+  logic signed [INTEG_W-1:0] integ_r, integ_nxt;
+  logic signed [ERR_W-1:0] err_r, err_nxt;
+  logic slip_r, slip_nxt;
+  logic signed [FILTER_W-1:0] filter_r, filter_nxt;
+  logic [COUNT_W-1:0] count_r, count_nxt;
+  logic locked_r, locked_nxt;
+
+  assign ctrl_rst_n = i_rst_n & core_rst_n_sync;
+
+  // the loop runs from the phase set on
+  logic loop_run;
+  assign loop_run = (state_r == ST_SETTLE) || (state_r == ST_TRACK);
+
+  // ==========================================================================
+  // Coarse compare
+  // ==========================================================================
+  // The phase error is the synchronized coarse time plus the crossing lag
+  // minus the local counter, modulo the 16.384 us wrap of bits 29:18.
+  function automatic logic [RES_GRAY_W-1:0] from_gray(input logic [RES_GRAY_W-1:0] gray);
+    logic [RES_GRAY_W-1:0] binary;
+    binary[RES_GRAY_W-1] = gray[RES_GRAY_W-1];
+    for (int bit_index = RES_GRAY_W - 2; bit_index >= 0; bit_index--) begin
+      binary[bit_index] = binary[bit_index+1] ^ gray[bit_index];
+    end
+    return binary;
+  endfunction
+
+  logic [RES_GRAY_W-1:0] coarse;
+  logic [     LOW_W-1:0] coarse_time;
+  logic [     LOW_W-1:0] err_full;
+  logic                  err_over;
+  logic [     LOW_W-1:0] align_time;
+  logic                  near_wrap;
+  logic                  age_ok;
+
+  assign coarse      = from_gray(res_gray_sync);
+  assign coarse_time = {coarse, {RES_GRAY_LSB{1'b0}}};
+  assign err_full    = coarse_time + CROSSING_DELAY - time_r[LOW_W-1:0];
+
+  // saturation to +-8 ns, which also marks a slip
+  assign err_over    = (err_full[LOW_W-1:ERR_W-1] != '0) && (err_full[LOW_W-1:ERR_W-1] != '1);
+
+  always_comb begin
+    err_nxt  = err_full[ERR_W-1:0];
+    slip_nxt = err_over;
+    if (err_over) begin
+      err_nxt = err_full[LOW_W-1] ? {1'b1, {(ERR_W - 1) {1'b0}}} : {1'b0, {(ERR_W - 1) {1'b1}}};
+    end
+    if (!loop_run) begin
+      err_nxt  = '0;
+      slip_nxt = 1'b0;
+    end
+  end
+
+  // The phase set is taken only away from the wrap of bits 29:0, and only
+  // from a snapshot younger than 256 ns, so the high part needs no carry.
+  assign align_time = coarse_time + ALIGN_LEAD;
+  assign near_wrap = (&time_r[LOW_W-1:AGE_LSB]) | (&coarse[RES_GRAY_W-1:AGE_LSB-RES_GRAY_LSB]);
+  assign age_ok = err_full[LOW_W-1:AGE_LSB] == '0;
+
+  // ==========================================================================
+  // Loop filter
+  // ==========================================================================
+  // Both gains shift the error right, rounding half up through the carry-in.
+  logic [SHIFT_W-1:0] kp_used;
+  logic [SHIFT_W-1:0] ki_used;
+  logic signed [INCR_W:0] prop_wide;
+  logic signed [INTEG_TERM_W:0] integ_wide;
+  logic signed [INCR_W-1:0] prop_term;
+  logic signed [INTEG_TERM_W+1:0] integ_sum;
+  logic loop_on;
+
+  assign kp_used = (kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : kp_shift;
+  assign ki_used = (ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : ki_shift;
+  assign prop_wide = (INCR_W + 1)'($signed({err_r, 1'b0}) >>> kp_used);
+  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, 1'b0}) >>> ki_used);
+  assign loop_on = loop_run && cfg_stable;
+
+  // the error is at most 2^19, so a shift by 3 or more fits the increment
+  assign prop_term = loop_on ? prop_wide[INCR_W:1] : '0;
+  assign incr_nxt = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
+      + INCR_W'(loop_on & prop_wide[0]);
+
+  assign integ_sum = (INTEG_TERM_W + 2)'(integ_r)
+      + (INTEG_TERM_W + 2)'($signed(integ_wide[INTEG_TERM_W:1]))
+      + (INTEG_TERM_W + 2)'({1'b0, integ_wide[0]});
+
+  always_comb begin
+    integ_nxt = integ_r;
+    if (state_r == ST_WAIT) begin
+      integ_nxt = '0;
+    end else if (state_r == ST_TRACK && cfg_stable) begin
+      if (integ_sum > (INTEG_TERM_W + 2)'($signed({1'b0, {(INTEG_W - 1) {1'b1}}}))) begin
+        integ_nxt = {1'b0, {(INTEG_W - 1) {1'b1}}};
+      end else if (integ_sum < (INTEG_TERM_W + 2)'($signed({1'b1, {(INTEG_W - 1) {1'b0}}}))) begin
+        integ_nxt = {1'b1, {(INTEG_W - 1) {1'b0}}};
+      end else begin
+        integ_nxt = integ_sum[INTEG_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lock detector
+  // ==========================================================================
+  // exponential average of the error over 64 cycles, in 2^-12 ns
+  logic signed [FILTER_W-1:0] err_coarse;
+  logic signed [FILTER_W-1:0] filter_step;
+  logic [FILTER_W-1:0] filter_mag;
+  logic in_bound;
+  logic count_zero;
+
+  assign err_coarse = err_r[ERR_W-1:FILTER_DROP];
+  assign filter_step = FILTER_W'(((FILTER_W + 1)'(err_coarse) - (FILTER_W + 1)'(filter_r))
+      >>> FILTER_SHIFT);
+  assign filter_nxt = loop_run ? filter_r + filter_step : '0;
+
+  // |filter| <= bound, with the ones' complement for a negative value
+  assign filter_mag = filter_r ^ {FILTER_W{filter_r[FILTER_W-1]}};
+  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < FILTER_W'(lock_bound))
+      : (filter_mag <= FILTER_W'(lock_bound));
+  assign count_zero = count_r == '0;
+
+  // ==========================================================================
+  // Acquisition and tracking
+  // ==========================================================================
+  logic load;
+  logic align;
+  logic low_carry;
+  logic [LOW_W:0] low_sum;
+
+  always_comb begin
+    state_nxt    = state_r;
+    snap_req_nxt = 1'b0;
+    count_nxt    = '0;
+    locked_nxt   = 1'b0;
+    load         = 1'b0;
+    align        = 1'b0;
+
+    unique case (state_r)
+      ST_WAIT: begin
+        if (!ack_sync) begin
+          state_nxt    = ST_REQ;
+          snap_req_nxt = 1'b1;
+        end
+      end
+      ST_REQ: begin
+        snap_req_nxt = 1'b1;
+        if (ack_sync) begin
+          load         = 1'b1;
+          snap_req_nxt = 1'b0;
+          state_nxt    = ST_ALIGN;
+        end
+      end
+      ST_ALIGN: begin
+        if (!age_ok) begin
+          state_nxt = ST_WAIT;
+        end else if (!near_wrap) begin
+          align     = 1'b1;
+          state_nxt = ST_SETTLE;
+          count_nxt = SETTLE_CYCLES;
+        end
+      end
+      ST_SETTLE: begin
+        count_nxt = count_r - 1'b1;
+        if (slip_r) begin
+          state_nxt = ST_WAIT;
+        end else if (count_zero) begin
+          // a hold still seen here belongs to a snapshot from before it
+          state_nxt = hold_sync ? ST_WAIT : ST_TRACK;
+          count_nxt = lock_count;
+        end
+      end
+      ST_TRACK: begin
+        // the count runs down through in-bound cycles and restarts outside
+        count_nxt = lock_count;
+        if (hold_sync || slip_r) begin
+          state_nxt = ST_WAIT;
+        end else if (!cfg_stable) begin
+          count_nxt  = count_r;
+          locked_nxt = locked_r;
+        end else if (in_bound) begin
+          count_nxt  = count_r - COUNT_W'(!count_zero);
+          locked_nxt = count_zero;
+        end
+      end
+      default: state_nxt = ST_WAIT;
+    endcase
+  end
+
+  // Counter. The low part takes the increment, the high part only its
+  // carry, in byte groups. Each group has a registered flag that the high
+  // bits below it are all ones, so only an AND and a byte increment follow
+  // the carry. The flags are prepared a cycle ahead, from the snapshot at a
+  // load and otherwise from the ones-but-bit-zero pattern below each group.
+  localparam int GROUP_W = 8;
+  localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
+  localparam int PAD_W = GROUPS * GROUP_W;
+
+  logic [GROUPS-1:1] ones_r, ones_nxt;
+  logic [PAD_W-1:0] high;
+  // the padding above the counter is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PAD_W-1:0] high_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAD_W-1:0] snap_high;
+  logic [GROUPS-1:0] group_carry;
+
+  assign low_sum   = {1'b0, time_r[LOW_W-1:0]} + (LOW_W + 1)'(incr_r);
+  assign low_carry = low_sum[LOW_W];
+  assign high      = PAD_W'(time_r[CORR_W-1:LOW_W]);
+  assign snap_high = PAD_W'(i_snap[CORR_W-1:LOW_W]);
+
+  always_comb begin
+    logic [PAD_W-1:0] below;
+    group_carry[0] = low_carry;
+    ones_nxt       = ones_r;
+    for (int group = 1; group < GROUPS; group++) begin
+      below = (PAD_W'(1) << (group * GROUP_W)) - 1'b1;
+      group_carry[group] = low_carry & ones_r[group];
+      if (load) begin
+        ones_nxt[group] = (snap_high & below) == below;
+      end else if (low_carry && !align) begin
+        ones_nxt[group] = (high & below) == (below ^ PAD_W'(1));
+      end
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      high_nxt[group*GROUP_W+:GROUP_W] =
+          high[group*GROUP_W+:GROUP_W] + GROUP_W'(group_carry[group]);
+    end
+  end
+
+  always_comb begin
+    if (load) begin
+      time_nxt = i_snap;
+    end else if (align) begin
+      time_nxt = {time_r[CORR_W-1:LOW_W], align_time};
+    end else begin
+      time_nxt = {high_nxt[HIGH_W-1:0], low_sum[LOW_W-1:0]};
+    end
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_r <= '0;
+      ones_r <= '0;
+    end else begin
+      time_r <= time_nxt;
+      ones_r <= ones_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!ctrl_rst_n) begin
+      state_r    <= ST_WAIT;
+      snap_req_r <= 1'b0;
+      incr_r     <= INCR_NOMINAL_UNITS;
+      integ_r    <= '0;
+      err_r      <= '0;
+      slip_r     <= 1'b0;
+      filter_r   <= '0;
+      count_r    <= '0;
+      locked_r   <= 1'b0;
+    end else begin
+      state_r    <= state_nxt;
+      snap_req_r <= snap_req_nxt;
+      incr_r     <= incr_nxt;
+      integ_r    <= integ_nxt;
+      err_r      <= err_nxt;
+      slip_r     <= slip_nxt;
+      filter_r   <= filter_nxt;
+      count_r    <= count_nxt;
+      locked_r   <= locked_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_snap_req  = snap_req_r;
+  assign o_heartbeat = time_r[HEARTBEAT_BIT];
+  assign o_time      = time_r;
+  assign o_locked    = locked_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking check_clock @(posedge i_clk);
+  endclocking
+
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    past_valid_r <= i_rst_n;
+  end
+
+  // handshake order
+  a_req_state :
+  assert property (disable iff (!ctrl_rst_n) snap_req_r |-> state_r == ST_REQ);
+  a_req_held :
+  assert property (disable iff (!ctrl_rst_n) snap_req_r && !ack_sync |=> snap_req_r);
+  a_req_after_ack_low :
+  assert property (disable iff (!ctrl_rst_n) $rose(snap_req_r) |-> !$past(ack_sync));
+  a_load_on_ack :
+  assert property (disable iff (!ctrl_rst_n) load |-> snap_req_r && ack_sync);
+
+  // hold and lock
+  a_no_lock_in_hold :
+  assert property (disable iff (!ctrl_rst_n) hold_sync |=> !locked_r);
+  a_lock_tracking :
+  assert property (disable iff (!ctrl_rst_n) locked_r |-> state_r == ST_TRACK);
+  a_lock_after_count :
+  assert property (disable iff (!ctrl_rst_n) $rose(locked_r) |-> $past(count_zero && in_bound));
+  a_lock_reset :
+  assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
+
+  // counter monotonic modulo wrap, by exactly the increment
+  a_time_step :
+  assert property (disable iff (!i_rst_n) past_valid_r && !$past(load) && !$past(align)
+      |-> time_r - $past(time_r) == CORR_W'($past(incr_r)));
+  a_incr_range :
+  assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
+  logic [GROUPS-1:1] ones_check;
+
+  always_comb begin
+    for (int group = 1; group < GROUPS; group++) begin
+      ones_check[group] = &(high | ~((PAD_W'(1) << (group * GROUP_W)) - 1'b1));
+    end
+  end
+
+  a_ones_flags :
+  assert property (disable iff (!i_rst_n) ones_r == ones_check);
+  a_align_no_carry :
+  assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[LOW_W-1:0]);
+`endif
+
+endmodule
