@@ -13,4 +13,5 @@ rtl/agr_phc.sv
 rtl/agr_regs.sv
 rtl/agr_rxcfg.sv
 rtl/agr_tfollow.sv
+rtl/agr_tfwatch.sv
 rtl/agr_top.sv
