@@ -33,6 +33,20 @@ module agr_regs
     input  logic           [ NUM_PORTS-1:0][2:0] i_rx_event_toggles,
     input  logic           [ NUM_PORTS-1:0]      i_origin_nonzero,
     input  logic                                 i_step_pulse,
+    output tf_cfg_t                              o_tf_cfg,
+    input  logic           [ NUM_PORTS-1:0]      i_rx_locked,
+    input  logic           [ NUM_PORTS-1:0]      i_lock_lost,
+    output reg_req_t                             o_tsq_reg,
+    input  logic           [          31:0]      i_tsq_rdata,
+    input  logic                                 i_tsq_err,
+    input  logic                                 i_tsq_push,
+    input  logic                                 i_tsq_drop,
+    output reg_req_t                             o_event_reg,
+    input  logic           [          31:0]      i_event_rdata,
+    input  logic                                 i_event_err,
+    input  logic                                 i_pps_irq,
+    input  logic                                 i_strobe_disarm,
+    input  logic                                 i_event_irq,
     output logic                                 o_irq
 );
 
@@ -59,16 +73,10 @@ module agr_regs
   localparam addr_t ADDR_TF_GAIN = 12'h140;
   localparam addr_t ADDR_TF_LOCK_BOUND = 12'h144;
   localparam addr_t ADDR_TF_LOCK_COUNT = 12'h148;
-  localparam addr_t ADDR_TSQ_STATUS = 12'h180;
-  localparam addr_t ADDR_TSQ_TAG = 12'h184;
-  localparam addr_t ADDR_TSQ_TIME = 12'h188;
-  localparam addr_t ADDR_TSQ_DROPS = 12'h18C;
-  localparam addr_t ADDR_PPS_WIDTH = 12'h1C0;
-  localparam addr_t ADDR_STROBE_SEC = 12'h1C4;
-  localparam addr_t ADDR_STROBE_NSEC = 12'h1C8;
-  localparam addr_t ADDR_STROBE_PERIOD = 12'h1CC;
-  localparam addr_t ADDR_STROBE_CTRL = 12'h1D0;
-  localparam addr_t ADDR_EVENT_CTRL = 12'h1D4;
+  localparam addr_t ADDR_TSQ_FIRST = 12'h180;
+  localparam addr_t ADDR_TSQ_LAST = 12'h18C;
+  localparam addr_t ADDR_EVENT_FIRST = 12'h1C0;
+  localparam addr_t ADDR_EVENT_LAST = 12'h1D4;
   localparam addr_t ADDR_COUNTER_BASE = 12'h400;
 
   // ==========================================================================
@@ -92,6 +100,18 @@ module agr_regs
   localparam int IRQ_COMMIT_DROP = 0;
   localparam int IRQ_ORIGIN_NONZERO = 1;
   localparam int IRQ_STEP_DONE = 2;
+  localparam int IRQ_TSQ_PUSH = 3;
+  localparam int IRQ_TSQ_DROP = 4;
+  localparam int IRQ_STROBE_DISARM = 5;
+  localparam int IRQ_LOCK_LOST = 6;
+  localparam int IRQ_PPS = 7;
+  localparam int IRQ_EVENT = 8;
+
+  // follower register fields
+  localparam int KP_LSB = 0;
+  localparam int KI_LSB = 8;
+  localparam int SHIFT_W = 5;
+  localparam int LOCK_W = 16;
 
   // counter kinds in register order
   localparam int KIND_EDITED = 0;
@@ -129,7 +149,11 @@ module agr_regs
   logic sel_set_commit;
   logic sel_shadow;
   logic sel_phc;
-  logic sel_tsq_tag;
+  logic sel_tf_gain;
+  logic sel_tf_lock_bound;
+  logic sel_tf_lock_count;
+  logic sel_tsq;
+  logic sel_event;
 
   assign sel_irq_status = (addr == ADDR_IRQ_STATUS);
   assign sel_irq_enable = (addr == ADDR_IRQ_ENABLE);
@@ -142,7 +166,11 @@ module agr_regs
   assign sel_set_rx_actions = (addr == ADDR_SET_RX_ACTIONS);
   assign sel_set_commit = (addr == ADDR_SET_COMMIT);
   assign sel_phc = (addr >= ADDR_PHC_FIRST) && (addr <= ADDR_PHC_LAST);
-  assign sel_tsq_tag = (addr == ADDR_TSQ_TAG);
+  assign sel_tf_gain = (addr == ADDR_TF_GAIN);
+  assign sel_tf_lock_bound = (addr == ADDR_TF_LOCK_BOUND);
+  assign sel_tf_lock_count = (addr == ADDR_TF_LOCK_COUNT);
+  assign sel_tsq = (addr >= ADDR_TSQ_FIRST) && (addr <= ADDR_TSQ_LAST);
+  assign sel_event = (addr >= ADDR_EVENT_FIRST) && (addr <= ADDR_EVENT_LAST);
 
   assign sel_shadow = sel_set_port | sel_set_tx_latency | sel_set_rx_latency |
                       sel_set_asymmetry | sel_set_tx_actions | sel_set_rx_actions;
@@ -203,6 +231,9 @@ module agr_regs
   logic           [      IRQ_W-1:0]                    irq_status_nxt;
   logic           [      IRQ_W-1:0]                    irq_enable_r;
 
+  // follower settings
+  tf_cfg_t                                             tf_cfg_r;
+
   // crossings
   logic           [  NUM_PORTS-1:0]                    ack_sync;
   logic           [  NUM_PORTS-1:0]                    ready_sync;
@@ -236,8 +267,7 @@ module agr_regs
 
   assign refused = (i_pwrite & ~strobe_ok) |
                    (i_pwrite & (sel_shadow | sel_set_commit) & busy) |
-                   (i_pwrite & sel_set_commit & i_pwdata[0] & ~port_ok) |
-                   (~i_pwrite & sel_tsq_tag);
+                   (i_pwrite & sel_set_commit & i_pwdata[0] & ~port_ok);
 
   assign write_en = write_access & ~refused;
 
@@ -258,6 +288,7 @@ module agr_regs
       ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_r;
       ADDR_PORT_STATUS: begin
         read_data[NUM_PORTS-1:0]               = ready_sync;
+        read_data[STATUS_PORTS_W+:NUM_PORTS]   = i_rx_locked;
         read_data[2*STATUS_PORTS_W+:NUM_PORTS] = rx_valid_r;
       end
       ADDR_RX_DROPPED: read_data[NUM_PORTS-1:0] = dropped_r;
@@ -268,15 +299,19 @@ module agr_regs
       ADDR_SET_TX_ACTIONS: read_data[ACTIONS_W-1:0] = set_tx_actions_r;
       ADDR_SET_RX_ACTIONS: read_data[ACTIONS_W-1:0] = set_rx_actions_r;
       ADDR_SET_COMMIT: read_data[0] = busy;
-      // unbuilt units read as after reset and ignore writes
-      ADDR_TF_GAIN, ADDR_TF_LOCK_BOUND, ADDR_TF_LOCK_COUNT, ADDR_TSQ_STATUS,
-      ADDR_TSQ_TAG, ADDR_TSQ_TIME, ADDR_TSQ_DROPS, ADDR_PPS_WIDTH,
-      ADDR_STROBE_SEC, ADDR_STROBE_NSEC, ADDR_STROBE_PERIOD, ADDR_STROBE_CTRL,
-      ADDR_EVENT_CTRL:
-      read_data = '0;
+      ADDR_TF_GAIN: begin
+        read_data[KP_LSB+:SHIFT_W] = tf_cfg_r.kp_shift;
+        read_data[KI_LSB+:SHIFT_W] = tf_cfg_r.ki_shift;
+      end
+      ADDR_TF_LOCK_BOUND: read_data[LOCK_W-1:0] = tf_cfg_r.lock_bound;
+      ADDR_TF_LOCK_COUNT: read_data[LOCK_W-1:0] = tf_cfg_r.lock_count;
       default: begin
         if (sel_phc) begin
           read_data = i_phc_rdata;
+        end else if (sel_tsq) begin
+          read_data = i_tsq_rdata;
+        end else if (sel_event) begin
+          read_data = i_event_rdata;
         end else if (sel_counter) begin
           // selected by compare so that no index runs past the counter array
           for (int port = 0; port < NUM_PORTS; port++) begin
@@ -295,15 +330,28 @@ module agr_regs
 
   assign o_pready  = i_rst_n;
   assign o_prdata  = read_access ? read_data : '0;
-  assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err));
+  assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err) |
+                               (sel_tsq & i_tsq_err) | (sel_event & i_event_err));
 
-  // PHC block
+  // sub-block requests
   always_comb begin
-    o_phc_reg       = '0;
-    o_phc_reg.wr    = write_access & strobe_ok & sel_phc;
-    o_phc_reg.rd    = read_access & sel_phc;
-    o_phc_reg.addr  = addr;
-    o_phc_reg.wdata = i_pwdata;
+    o_phc_reg         = '0;
+    o_phc_reg.wr      = write_access & strobe_ok & sel_phc;
+    o_phc_reg.rd      = read_access & sel_phc;
+    o_phc_reg.addr    = addr;
+    o_phc_reg.wdata   = i_pwdata;
+
+    o_tsq_reg         = '0;
+    o_tsq_reg.wr      = write_access & strobe_ok & sel_tsq;
+    o_tsq_reg.rd      = read_access & sel_tsq;
+    o_tsq_reg.addr    = addr;
+    o_tsq_reg.wdata   = i_pwdata;
+
+    o_event_reg       = '0;
+    o_event_reg.wr    = write_access & strobe_ok & sel_event;
+    o_event_reg.rd    = read_access & sel_event;
+    o_event_reg.addr  = addr;
+    o_event_reg.wdata = i_pwdata;
   end
 
   // ==========================================================================
@@ -318,6 +366,7 @@ module agr_regs
       set_tx_actions_r <= '0;
       set_rx_actions_r <= '0;
       irq_enable_r     <= '0;
+      tf_cfg_r         <= TF_CFG_RESET;
     end else if (write_en) begin
       if (sel_set_port) begin
         set_port_r <= i_pwdata[PORT_W-1:0];
@@ -340,8 +389,20 @@ module agr_regs
       if (sel_irq_enable) begin
         irq_enable_r <= i_pwdata[IRQ_W-1:0];
       end
+      if (sel_tf_gain) begin
+        tf_cfg_r.kp_shift <= i_pwdata[KP_LSB+:SHIFT_W];
+        tf_cfg_r.ki_shift <= i_pwdata[KI_LSB+:SHIFT_W];
+      end
+      if (sel_tf_lock_bound) begin
+        tf_cfg_r.lock_bound <= i_pwdata[LOCK_W-1:0];
+      end
+      if (sel_tf_lock_count) begin
+        tf_cfg_r.lock_count <= i_pwdata[LOCK_W-1:0];
+      end
     end
   end
+
+  assign o_tf_cfg = tf_cfg_r;
 
   // ==========================================================================
   // Commit handshake
@@ -558,6 +619,12 @@ module agr_regs
     irq_set[IRQ_COMMIT_DROP]    = drop | (|ready_fall);
     irq_set[IRQ_ORIGIN_NONZERO] = |i_origin_nonzero;
     irq_set[IRQ_STEP_DONE]      = i_step_pulse;
+    irq_set[IRQ_TSQ_PUSH]       = i_tsq_push;
+    irq_set[IRQ_TSQ_DROP]       = i_tsq_drop;
+    irq_set[IRQ_STROBE_DISARM]  = i_strobe_disarm;
+    irq_set[IRQ_LOCK_LOST]      = |i_lock_lost;
+    irq_set[IRQ_PPS]            = i_pps_irq;
+    irq_set[IRQ_EVENT]          = i_event_irq;
   end
 
   // a cause that fires in the cycle of its clear stays set

@@ -98,6 +98,20 @@ module agr_top
   path_events_t   [NUM_PORTS-1:0]      tx_events;
   logic           [NUM_PORTS-1:0][2:0] rx_event_toggles;
   logic           [NUM_PORTS-1:0]      origin_nonzero;
+  tf_cfg_t                             tf_cfg;
+  logic           [NUM_PORTS-1:0]      rx_locked;
+  logic           [NUM_PORTS-1:0]      lock_lost;
+  reg_req_t                            tsq_reg;
+  logic           [          31:0]     tsq_rdata;
+  logic                                tsq_err;
+  logic                                tsq_push;
+  logic                                tsq_drop;
+  reg_req_t                            event_reg;
+  logic           [          31:0]     event_rdata;
+  logic                                event_err;
+  logic                                pps_irq;
+  logic                                strobe_disarm;
+  logic                                event_irq;
 
   agr_regs #(
       .NUM_PORTS(NUM_PORTS),
@@ -129,6 +143,20 @@ module agr_top
       .i_rx_event_toggles(rx_event_toggles),
       .i_origin_nonzero  (origin_nonzero),
       .i_step_pulse      (step_pulse),
+      .o_tf_cfg          (tf_cfg),
+      .i_rx_locked       (rx_locked),
+      .i_lock_lost       (lock_lost),
+      .o_tsq_reg         (tsq_reg),
+      .i_tsq_rdata       (tsq_rdata),
+      .i_tsq_err         (tsq_err),
+      .i_tsq_push        (tsq_push),
+      .i_tsq_drop        (tsq_drop),
+      .o_event_reg       (event_reg),
+      .i_event_rdata     (event_rdata),
+      .i_event_err       (event_err),
+      .i_pps_irq         (pps_irq),
+      .i_strobe_disarm   (strobe_disarm),
+      .i_event_irq       (event_irq),
       .o_irq             (o_irq)
   );
 
@@ -241,9 +269,24 @@ module agr_top
   assign o_strobe = 1'b0;
   assign snap_req = '0;
 
+  assign rx_locked     = '0;
+  assign lock_lost     = '0;
+  assign tsq_push      = 1'b0;
+  assign tsq_drop      = 1'b0;
+  assign event_rdata   = '0;
+  assign event_err     = 1'b0;
+  assign pps_irq       = 1'b0;
+  assign strobe_disarm = 1'b0;
+  assign event_irq     = 1'b0;
+
+  // the queue answers as an empty queue
+  assign tsq_rdata     = '0;
+  assign tsq_err       = tsq_reg.rd && (tsq_reg.addr == 12'h184);
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{i_event, res_gray, epoch_gray, snap_ack, snap};
+  assign unused_later = ^{i_event, res_gray, epoch_gray, snap_ack, snap, tf_cfg, tsq_reg,
+                          event_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

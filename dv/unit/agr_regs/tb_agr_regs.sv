@@ -127,6 +127,14 @@ module tb_agr_regs;
   // enables change only while the base clock is low, so no clock glitches
   assign rx_clk = {NUM_PORTS{rx_clk_base}} & rx_clk_en;
 
+  // queue and event stand-ins: an empty queue, and registers that read zero
+  tf_cfg_t  tf_cfg;
+  reg_req_t tsq_reg;
+  reg_req_t event_reg;
+  logic     tsq_empty_read;
+
+  assign tsq_empty_read = tsq_reg.rd && (tsq_reg.addr == TSQ_TAG);
+
   agr_regs #(
       .NUM_PORTS(NUM_PORTS),
       .MAX_VLAN (MAX_VLAN),
@@ -157,6 +165,20 @@ module tb_agr_regs;
       .i_rx_event_toggles(rx_toggles_late),
       .i_origin_nonzero  (origin_nonzero),
       .i_step_pulse      (step_pulse),
+      .o_tf_cfg          (tf_cfg),
+      .i_rx_locked       ('0),
+      .i_lock_lost       ('0),
+      .o_tsq_reg         (tsq_reg),
+      .i_tsq_rdata       ('0),
+      .i_tsq_err         (tsq_empty_read),
+      .i_tsq_push        (1'b0),
+      .i_tsq_drop        (1'b0),
+      .o_event_reg       (event_reg),
+      .i_event_rdata     ('0),
+      .i_event_err       (1'b0),
+      .i_pps_irq         (1'b0),
+      .i_strobe_disarm   (1'b0),
+      .i_event_irq       (1'b0),
       .o_irq             (irq)
   );
 
@@ -597,10 +619,11 @@ module tb_agr_regs;
     add_reg(12'h120, '0, KIND_RO, '0);
     add_reg(12'h124, '0, KIND_RW, 32'hFFFF_FFFF);
     add_reg(12'h128, '0, KIND_RW, 32'h7FFF_FFFF);
-    // units not built yet read as after reset and ignore writes
-    add_reg(12'h140, '0, KIND_STUB, '0);
-    add_reg(12'h144, '0, KIND_STUB, '0);
-    add_reg(12'h148, '0, KIND_STUB, '0);
+    // follower settings
+    add_reg(12'h140, 32'h0000_0E06, KIND_RW, 32'h0000_1F1F);
+    add_reg(12'h144, 32'h0000_8000, KIND_RW, 32'h0000_FFFF);
+    add_reg(12'h148, 32'h0000_1000, KIND_RW, 32'h0000_FFFF);
+    // queue and event blocks through their stand-ins
     add_reg(12'h180, '0, KIND_STUB, '0);
     add_reg(TSQ_TAG, '0, KIND_POP, '0);
     add_reg(12'h188, '0, KIND_STUB, '0);
