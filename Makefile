@@ -11,7 +11,7 @@ PYTHON   ?= python3
 SLANG    ?= slang
 
 .DEFAULT_GOAL := all
-.PHONY: all lint test elab synth synth-path mutants clean
+.PHONY: all lint test elab synth synth-path mutants coverage clean
 
 all: lint test elab
 
@@ -89,6 +89,15 @@ SYNTH_BLOCKS := agr_path agr_phc agr_regs agr_rxcfg agr_tfollow agr_tsq agr_even
 synth-path:
 	$(MAKE) --no-print-directory synth TOP=agr_path SDC=syn/agr_path.sdc BUILD=$(BUILD)/path \
 	  SYNTH_BLOCKS="agr_gmii agr_parse agr_tscalc agr_edit agr_csum agr_fcs"
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# Line and branch coverage of rtl/ under plain Verilator: every unit testbench
+# at seed 1 and every top-level test, merged into one report.
+coverage:
+	$(PYTHON) dv/scripts/coverage.py --verilator "$(VERILATOR)" --make "$(MAKE)" \
+	  --jobs $(NPROC) --build $(BUILD)/coverage
 
 # ----------------------------------------------------------------------------
 # Mutants
