@@ -184,7 +184,7 @@ package agr_pkg;
   localparam tf_cfg_t TF_CFG_RESET = '{
       kp_shift: 5'd6,
       ki_shift: 5'd14,
-      lock_bound: 16'hC000,
+      lock_bound: 16'h8000,
       lock_count: 16'd4096
   };
 

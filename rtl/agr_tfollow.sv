@@ -33,7 +33,7 @@ module agr_tfollow
   localparam int SHIFT_W = 5;
   localparam int FILTER_W = 16;
   localparam int FILTER_DROP = ERR_W - FILTER_W;
-  localparam int FILTER_SHIFT = 8;
+  localparam int FILTER_SHIFT = 9;
   localparam int BOUND_W = 12;
   localparam int COUNT_W = 16;
   localparam int AGE_LSB = 24;
@@ -131,10 +131,10 @@ module agr_tfollow
   // their state, so a mixture of old and new bits never acts.
   localparam int CFG_W = 2 * SHIFT_W + BOUND_W + COUNT_W;
 
-  logic [CFG_W-1:0] cfg_in;
-  logic [CFG_W-1:0] cfg_sync;
-  logic [CFG_W-1:0] cfg_r;
-  logic             cfg_stable;
+  logic [  CFG_W-1:0] cfg_in;
+  logic [  CFG_W-1:0] cfg_sync;
+  logic [  CFG_W-1:0] cfg_r;
+  logic               cfg_stable;
   logic [SHIFT_W-1:0] kp_shift;
   logic [SHIFT_W-1:0] ki_shift;
   logic [BOUND_W-1:0] lock_bound;
@@ -147,8 +147,9 @@ module agr_tfollow
     TF_CFG_RESET.lock_count
   };
 
-  assign cfg_in = {i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[COUNT_W-1-:BOUND_W],
-                   i_cfg.lock_count};
+  assign cfg_in = {
+    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[COUNT_W-1-:BOUND_W], i_cfg.lock_count
+  };
 
   agr_sync #(
       .WIDTH      (CFG_W),
@@ -254,6 +255,7 @@ module agr_tfollow
   logic signed [INCR_W:0] prop_wide;
   logic signed [INTEG_TERM_W:0] integ_wide;
   logic signed [INCR_W-1:0] prop_term;
+  logic signed [INTEG_TERM_W-1:0] integ_term;
   logic signed [INTEG_TERM_W+1:0] integ_sum;
   logic loop_on;
 
@@ -268,8 +270,8 @@ module agr_tfollow
   assign incr_nxt = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
       + INCR_W'(loop_on & prop_wide[0]);
 
-  assign integ_sum = (INTEG_TERM_W + 2)'(integ_r)
-      + (INTEG_TERM_W + 2)'($signed(integ_wide[INTEG_TERM_W:1]))
+  assign integ_term = integ_wide[INTEG_TERM_W:1];
+  assign integ_sum = (INTEG_TERM_W + 2)'(integ_r) + (INTEG_TERM_W + 2)'(integ_term)
       + (INTEG_TERM_W + 2)'({1'b0, integ_wide[0]});
 
   always_comb begin
@@ -290,7 +292,9 @@ module agr_tfollow
   // ==========================================================================
   // Lock detector
   // ==========================================================================
-  // exponential average of the error over 64 cycles, in 2^-12 ns
+  // Exponential average of the error over 512 cycles, in 2^-12 ns. It spans
+  // the loop response to a step of the sampling phase, which a beat of the
+  // two clocks brings, so that step does not break lock.
   logic signed [FILTER_W-1:0] err_coarse;
   logic signed [FILTER_W-1:0] filter_step;
   logic [FILTER_W-1:0] filter_mag;
@@ -376,44 +380,32 @@ module agr_tfollow
   end
 
   // Counter. The low part takes the increment, the high part only its
-  // carry, in byte groups. Each group has a registered flag that the high
-  // bits below it are all ones, so only an AND and a byte increment follow
-  // the carry. The flags are prepared a cycle ahead, from the snapshot at a
-  // load and otherwise from the ones-but-bit-zero pattern below each group.
+  // carry, in byte groups. Whether the high bits below each group are all
+  // ones is found from the registers while the low sum settles, so only an
+  // AND and a byte increment follow the carry.
   localparam int GROUP_W = 8;
   localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
   localparam int PAD_W = GROUPS * GROUP_W;
 
-  logic [GROUPS-1:1] ones_r, ones_nxt;
-  logic [PAD_W-1:0] high;
+  logic [ PAD_W-1:0] high;
   // the padding above the counter is never read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PAD_W-1:0] high_nxt;
+  logic [ PAD_W-1:0] high_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PAD_W-1:0] snap_high;
   logic [GROUPS-1:0] group_carry;
 
   assign low_sum   = {1'b0, time_r[LOW_W-1:0]} + (LOW_W + 1)'(incr_r);
   assign low_carry = low_sum[LOW_W];
   assign high      = PAD_W'(time_r[CORR_W-1:LOW_W]);
-  assign snap_high = PAD_W'(i_snap[CORR_W-1:LOW_W]);
 
   always_comb begin
-    logic [PAD_W-1:0] below;
-    group_carry[0] = low_carry;
-    ones_nxt       = ones_r;
-    for (int group = 1; group < GROUPS; group++) begin
-      below = (PAD_W'(1) << (group * GROUP_W)) - 1'b1;
-      group_carry[group] = low_carry & ones_r[group];
-      if (load) begin
-        ones_nxt[group] = (snap_high & below) == below;
-      end else if (low_carry && !align) begin
-        ones_nxt[group] = (high & below) == (below ^ PAD_W'(1));
-      end
-    end
+    logic all_ones;
+    all_ones = 1'b1;
     for (int group = 0; group < GROUPS; group++) begin
+      group_carry[group] = low_carry & all_ones;
       high_nxt[group*GROUP_W+:GROUP_W] =
           high[group*GROUP_W+:GROUP_W] + GROUP_W'(group_carry[group]);
+      all_ones &= &high[group*GROUP_W+:GROUP_W];
     end
   end
 
@@ -433,10 +425,8 @@ module agr_tfollow
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       time_r <= '0;
-      ones_r <= '0;
     end else begin
       time_r <= time_nxt;
-      ones_r <= ones_nxt;
     end
   end
 
@@ -506,21 +496,21 @@ module agr_tfollow
   assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
 
   // counter monotonic modulo wrap, by exactly the increment
-  a_time_step :
-  assert property (disable iff (!i_rst_n) past_valid_r && !$past(load) && !$past(align)
-      |-> time_r - $past(time_r) == CORR_W'($past(incr_r)));
-  a_incr_range :
-  assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
-  logic [GROUPS-1:1] ones_check;
+  corr_t time_past_r;
+  logic [INCR_W-1:0] incr_past_r;
+  logic jump_past_r;
 
-  always_comb begin
-    for (int group = 1; group < GROUPS; group++) begin
-      ones_check[group] = &(high | ~((PAD_W'(1) << (group * GROUP_W)) - 1'b1));
-    end
+  always_ff @(posedge i_clk) begin
+    time_past_r <= time_r;
+    incr_past_r <= incr_r;
+    jump_past_r <= load | align;
   end
 
-  a_ones_flags :
-  assert property (disable iff (!i_rst_n) ones_r == ones_check);
+  a_time_step :
+  assert property (disable iff (!i_rst_n) past_valid_r && !jump_past_r
+      |-> time_r - time_past_r == CORR_W'(incr_past_r));
+  a_incr_range :
+  assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
   a_align_no_carry :
   assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[LOW_W-1:0]);
 `endif
