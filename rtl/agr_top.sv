@@ -56,17 +56,17 @@ module agr_top
   // ==========================================================================
   // Time of day
   // ==========================================================================
-  reg_req_t                 phc_reg;
-  logic     [         31:0] phc_rdata;
-  logic                     phc_err;
-  tod_t                     tod;
-  corr_t                    res;
-  logic     [         11:0] res_gray;
-  logic     [          1:0] epoch_gray;
-  logic                     step_pulse;
-  logic     [NUM_PORTS-1:0] snap_req;
-  logic     [NUM_PORTS-1:0] snap_ack;
-  corr_t                    snap;
+  reg_req_t                  phc_reg;
+  logic      [         31:0] phc_rdata;
+  logic                      phc_err;
+  tod_t                      tod;
+  corr_t                     res;
+  res_gray_t                 res_gray;
+  logic      [          1:0] epoch_gray;
+  logic                      step_pulse;
+  logic      [NUM_PORTS-1:0] snap_req;
+  logic      [NUM_PORTS-1:0] snap_ack;
+  corr_t                     snap;
 
   agr_phc #(
       .NUM_PORTS(NUM_PORTS)
@@ -102,12 +102,12 @@ module agr_top
   logic           [NUM_PORTS-1:0]      rx_locked;
   logic           [NUM_PORTS-1:0]      lock_lost;
   reg_req_t                            tsq_reg;
-  logic           [          31:0]     tsq_rdata;
+  logic           [         31:0]      tsq_rdata;
   logic                                tsq_err;
   logic                                tsq_push;
   logic                                tsq_drop;
   reg_req_t                            event_reg;
-  logic           [          31:0]     event_rdata;
+  logic           [         31:0]      event_rdata;
   logic                                event_err;
   logic                                pps_irq;
   logic                                strobe_disarm;
@@ -171,6 +171,11 @@ module agr_top
     path_settings_t rx_settings;
     logic           rx_settings_valid;
     path_events_t   rx_events;
+    corr_t          rx_time;
+    logic           rx_time_valid;
+    logic           rx_snap_req;
+    logic           rx_heartbeat;
+    logic           hold;
 
     // the queue is not built yet, so the timestamp outputs stay open
     /* verilator lint_off UNUSEDSIGNAL */
@@ -234,9 +239,37 @@ module agr_top
         .o_event_toggles (rx_event_toggles[port])
     );
 
-    // Ingress, receive clock. The time followers are not built yet, so the
-    // ingress time is held invalid and subtract or add frames take the
-    // error-character rule.
+    // time follower, receive clock
+    agr_tfollow u_tfollow (
+        .i_clk       (i_rx_clk[port]),
+        .i_rst_n     (i_rx_rst_n[port]),
+        .i_core_rst_n(i_rst_n),
+        .i_res_gray  (res_gray),
+        .i_cfg       (tf_cfg),
+        .i_hold      (hold),
+        .o_snap_req  (rx_snap_req),
+        .i_snap_ack  (snap_ack[port]),
+        .i_snap      (snap),
+        .o_heartbeat (rx_heartbeat),
+        .o_time      (rx_time),
+        .o_locked    (rx_time_valid)
+    );
+
+    // its watch and lock status, core clock
+    agr_tfwatch u_tfwatch (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_heartbeat(rx_heartbeat),
+        .i_locked   (rx_time_valid),
+        .i_snap_req (rx_snap_req),
+        .o_snap_req (snap_req[port]),
+        .i_snap_ack (snap_ack[port]),
+        .o_hold     (hold),
+        .o_locked   (rx_locked[port]),
+        .o_lock_lost(lock_lost[port])
+    );
+
+    // ingress, receive clock
     agr_path #(
         .INGRESS (1'b1),
         .MAX_VLAN(MAX_VLAN)
@@ -246,9 +279,9 @@ module agr_top
         .i_word          (rx_in),
         .o_word          (rx_out),
         .i_hint          (i_rx_pcs_hint[port]),
-        .i_corr_time     ('0),
+        .i_corr_time     (rx_time),
         .i_tod           ('0),
-        .i_time_valid    (1'b0),
+        .i_time_valid    (rx_time_valid),
         .i_settings      (rx_settings),
         .i_settings_valid(rx_settings_valid),
         .o_events        (rx_events),
@@ -263,14 +296,10 @@ module agr_top
   // ==========================================================================
   // Not built yet
   // ==========================================================================
-  // The followers, the queue and the event unit land later. Their outputs
-  // are held inactive and their inputs are left open.
-  assign o_pps    = 1'b0;
-  assign o_strobe = 1'b0;
-  assign snap_req = '0;
-
-  assign rx_locked     = '0;
-  assign lock_lost     = '0;
+  // The queue and the event unit land later. Their outputs are held
+  // inactive and their inputs are left open.
+  assign o_pps         = 1'b0;
+  assign o_strobe      = 1'b0;
   assign tsq_push      = 1'b0;
   assign tsq_drop      = 1'b0;
   assign event_rdata   = '0;
@@ -285,8 +314,7 @@ module agr_top
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{i_event, res_gray, epoch_gray, snap_ack, snap, tf_cfg, tsq_reg,
-                          event_reg};
+  assign unused_later = ^{i_event, epoch_gray, tsq_reg, event_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
