@@ -169,10 +169,12 @@ The effect of a reset of one domain alone is given below.
      - Effect
    * - Core (i_rst_n)
      - Clears the time of day, the residence counter, the queue, all settings, counters and interrupt state.
-       Every follower loses lock. Every port's ingress settings become invalid until a commit completes.
-       Receive domains keep running. A frame cut by the reset is not completed.
+       Every follower loses lock within three receive cycles and acquires again after the reset (section
+       9.5.7). Every port's ingress settings become invalid until a commit completes. Receive domains keep
+       running. A frame cut by the reset is not completed.
    * - Receive (i_rx_rst_n[p])
-     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. Sets
+     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. The
+       follower acquires again after the reset and RX_LOCKED falls with LOCK_LOST. Sets
        the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
        port is dropped. The core and other ports keep running. No counter event is created or lost in the
        core by the reset itself.
@@ -519,20 +521,272 @@ into the seconds modulo 2^48.
 Ingress operand
 ---------------
 
-F is the port's follower counter in the sample cycle s, L the port's ingress latency and H the ingress hint of
-that start. The ingress correction operand is F − L − H modulo 2^64. Until the followers are built the ingress
-time is invalid (section 7.3).
+F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress latency
+and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The ingress time
+is valid for the frame when the follower is locked in cycle s (section 7.3).
+
+The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clock edge at which the start word is
+captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
+function of time. At each rising core edge R_cont equals the value that the counter takes at that edge, and
+between core edges it is linear. Once the follower is locked, every ingress operand is within 2.56 ns of its
+ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander. At offsets of 20 ppm and more the
+mean error over 200 µs of traffic is under 0.5 ns.
 
 Time followers
 --------------
 
-Each receive domain keeps a local copy of the residence counter, locked in frequency and phase to the core's
-by a PI loop over the Gray-coded counter bits 29:18 (4 ns units). The local copy is loaded once from a held
-snapshot, then corrected. Lock is declared when the filtered phase error stays within TF_LOCK_BOUND for
-TF_LOCK_COUNT cycles. Because bits 29:18 wrap every 16.384 µs, a receive clock that stops and resumes could
-look locked at a multiple of that period. Each receive domain therefore sends a heartbeat toggle to the core,
-and when the core sees none for 4 µs it holds that follower in acquisition until a new snapshot has been
-loaded. A follower that is not locked makes its port's ingress time invalid.
+Design
+~~~~~~
+
+Each port has a time follower in its receive domain (agr_tfollow) and a watch in the core (agr_tfwatch). The
+follower keeps a 64-bit counter F in 2^-16 ns, with no bits below that unit, and drives it on o_time. F
+advances at every receive edge by an increment of nominally 2.56 ns (167,772 units), which a PI loop corrects.
+The ideal value of F during the receive cycle that ends at edge t is R_cont(t), so F leads the counter value at
+the start of that cycle by one increment.
+
+The phase error is measured against bits 29:18 of the residence counter (4 ns units). The core sends them in
+Gray code from a register, and each follower samples them through three synchronizer stages. The mean lag of
+this crossing is removed from the compare. The compare sees the core counter only in 4 ns steps and only at
+receive edges. The 16-in-25 pattern of the coarse count averages the 4 ns step. The sampling phase within a
+core cycle cannot be seen, and the loop follows it as it drifts with the offset between the clocks, so F
+carries a sawtooth error of ±1.28 ns whose period is the beat period of the two clocks (25.6 µs at 100 ppm,
+128 µs at 20 ppm). Over many beat periods the sawtooth averages out. At an offset close to zero it is a static
+error of up to ±1.28 ns.
+
+F is loaded once from a snapshot of the residence counter, which agr_phc holds while its acknowledge is high.
+Its low 30 bits are then set from the coarse compare, and the loop takes over. The compare is unambiguous
+within half the 16.384 µs wrap of bits 29:18, and the snapshot supplies the bits above. A receive clock that
+stops for a whole number of wraps would leave F wrong by that many wraps with a compare that looks right. The
+follower therefore sends a heartbeat to the core, and the watch holds the follower in acquisition when the
+heartbeat stops, until the follower has loaded a snapshot taken after the hold rose.
+
+Every signal between the two domains passes a synchronizer, except the snapshot, which is held while the
+acknowledge is high. The crossings are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Stages
+     - Value in reset
+   * - Residence counter bits 29:18, Gray code
+     - core to follower
+     - 3
+     - 0
+   * - Core reset level
+     - core to follower
+     - 2
+     - 0 (in reset)
+   * - Hold
+     - core to follower
+     - 2
+     - 1
+   * - Snapshot acknowledge
+     - core to follower
+     - 2
+     - 1
+   * - Settings (TF_GAIN, TF_LOCK_BOUND bits 15:4, TF_LOCK_COUNT)
+     - core to follower
+     - 2
+     - register reset values
+   * - Snapshot request, heartbeat
+     - follower to core
+     - 2
+     - 0
+   * - Lock level
+     - follower to core
+     - 2
+     - 1
+
+The hold, acknowledge and lock chains reset high, so that only a low level seen after a reset counts.
+
+Acquisition
+~~~~~~~~~~~
+
+A follower leaves its receive reset, and the end of a core reset, in acquisition. It goes through the states
+below, in order. C is the binary value of the synchronized Gray code in the current receive cycle, and C·2^18
+the coarse time in 2^-16 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next state
+   * - WAIT
+     - o_snap_req low, integral term cleared
+     - REQUEST once the synchronized acknowledge is low
+   * - REQUEST
+     - o_snap_req high
+     - ALIGN when the synchronized acknowledge is high. F is loaded from i_snap at that edge and o_snap_req
+       falls
+   * - ALIGN
+     - Age check and phase set
+     - WAIT when A = (C·2^18 + 713,032 − F[29:0]) mod 2^30 is 2^24 (256 ns) or more. Otherwise, unless F
+       bits 29:24 or C bits 11:6 are all ones, F[29:0] becomes C·2^18 + 880,804 (13.44 ns, the mean lag plus
+       one increment) and the state is SETTLE. Bits 63:30 of F are kept
+   * - SETTLE
+     - Proportional loop only, for 512 cycles
+     - WAIT on a slip. At the end TRACK, or WAIT when the synchronized hold is high
+   * - TRACK
+     - Full loop and lock detection
+     - WAIT on a slip or when the synchronized hold is high
+
+The age check refuses a snapshot that is older than 256 ns by the time it is used, and the wait near bit 29
+keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip is
+a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT, so
+it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested before
+the hold rose, so that snapshot is discarded too.
+
+Loop
+~~~~
+
+In every receive cycle the phase error is
+
+   e = (C·2^18 + 713,032 − F[29:0]) mod 2^30, as a signed 30-bit value,
+
+saturated to −2^19 and 2^19 − 1. The constant 713,032 (10.88 ns) is the mean lag of the compared bits behind
+R_cont at the edge that F targets. It is the sum of two receive cycles of synchronizer behind the compare, the
+one-increment lead of F, half a core cycle of sampling phase (1.28 ns) and the mean truncation of the 16-in-25
+pattern (1.92 ns).
+
+The error is registered and feeds the terms below one cycle later. Each shift rounds half up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - Proportional term P
+     - round(e / 2^kp) with kp = max(KP_SHIFT, 3), in SETTLE and TRACK, else 0
+   * - Integral I
+     - I + round(e / 2^ki) with ki = max(KI_SHIFT, 10), saturated to −256 and 255, updated in TRACK only,
+       cleared in WAIT
+   * - Increment
+     - 167,772 + I + P, registered, so it is added to F in the following cycle
+
+The smallest shifts keep the increment between 1.5 and 3.6 ns, so F never runs backward, and keep the integral
+term narrow. At the reset gains (KP_SHIFT 6, KI_SHIFT 14) the loop is critically damped with a time constant
+of 128 receive cycles. The integral range of ±256 units covers ±1,500 ppm.
+
+Lock
+~~~~
+
+The lock detector works on a filtered error φ in 2^-12 ns, cleared at the phase set and updated in SETTLE and
+TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ floor(TF_LOCK_BOUND /
+16), so bits 3:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
+response to a step of the sampling phase, so the sawtooth of section 9.5.1 does not take the follower out of
+lock.
+
+A lock counter is loaded with TF_LOCK_COUNT at the start of TRACK. In each TRACK cycle it counts down to zero
+while the error is in bound and is loaded again when it is not. The rules for o_locked are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - o_locked
+   * - TRACK cycle in bound with the counter at zero
+     - Set at the end of that cycle, so lock follows TF_LOCK_COUNT + 1 cycles in bound in a row
+   * - TRACK cycle out of bound
+     - Cleared at the end of that cycle
+   * - Slip, synchronized hold high, or any state but TRACK
+     - Cleared at the end of that cycle
+   * - Receive reset, or the synchronized core reset low
+     - Cleared while the reset is seen
+
+The ingress time of the port is valid exactly while o_locked is high.
+
+Heartbeat, hold and lock status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+o_heartbeat is bit 25 of F, which changes every 512 ns of follower time. Because the increment stays between
+1.5 and 3.6 ns, it changes at least once every 342 receive cycles (876 ns). It is 0 while the receive domain is
+in reset.
+
+The watch counts core cycles in a timer that restarts in every cycle in which the synchronized heartbeat
+differs from its value in the previous cycle, or in which the port's acknowledge rises. An acknowledge can only
+rise for a follower whose clock runs. When 1,563 cycles in a row pass without a restart, o_hold rises at the
+next edge. o_hold falls at the edge after a cycle in which the port's acknowledge rises (high after a low
+cycle), which agr_phc gives only to a request of that port. The watch passes the follower's request to agr_phc
+through its synchronizer. While the follower sees the hold, it is in acquisition and never locked.
+
+RX_LOCKED is the follower's synchronized lock level, registered, and reads 0 in every cycle in which o_hold is
+high. After the core reset, and after each hold, the synchronized lock level must have been seen low before
+RX_LOCKED can read 1 again, so that a lock level from before the reset or the clock stop is never trusted. The
+LOCK_LOST cause is set by a one-cycle pulse in the first cycle in which RX_LOCKED reads 0 after reading 1. The
+core reset clears RX_LOCKED without a pulse.
+
+Settings
+~~~~~~~~
+
+The follower takes TF_GAIN, bits 15:4 of TF_LOCK_BOUND and TF_LOCK_COUNT through two synchronizer stages and
+one more register. It uses the registered value only in a cycle in which that value equals the synchronized
+one. In any other cycle the proportional term is 0, and the integral term, the lock counter and o_locked keep
+their values. A write that completes at core edge E is therefore in use from the third or fourth receive edge
+after E on, and the loop and lock detector pause for at most two cycles before that. The register reset values are
+KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+
+Resets and special cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The behaviour of a follower and its watch in the cases below is part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Effect
+   * - Receive reset
+     - F is cleared, the follower is in WAIT with o_locked, o_snap_req and o_heartbeat low from the first
+       reset edge. RX_LOCKED falls within four core cycles with LOCK_LOST. A receive reset of more than
+       4 µs raises the hold, which the first acknowledge after the reset clears. After the reset the follower
+       acquires again
+   * - Core reset
+     - The watch and agr_phc restart. The follower sees the core reset through its synchronizer, so for up to
+       three receive cycles after the reset is asserted it can still report lock with a time of the counter
+       before the reset. It then returns to WAIT and stays there until the reset has ended. F keeps counting,
+       so the heartbeat continues
+   * - Load, step or slew of the time of day
+     - No effect. The residence counter is never loaded, stepped or slewed
+   * - Write to PHC_INCR_NS
+     - The residence counter changes its rate, which the follower follows as a change of offset. Changes
+       within ±1,500 ppm stay within the integral range
+   * - Receive clock stops for less than 4 µs
+     - F stops with it. After the clock resumes, o_locked stays high for up to four receive cycles with a
+       time that is late by the length of the stop. The compare then sees a slip and the follower acquires
+       again. A stop so short that the error stays under 8 ns is corrected by the loop instead, and lock is
+       lost only if the filtered error leaves the bound
+   * - Receive clock stops for 4 µs or more
+     - The watch raises the hold and RX_LOCKED falls with LOCK_LOST. After the clock resumes, o_locked stays
+       high for up to two receive cycles with a late time, until the hold is seen. The follower then acquires
+       with a new snapshot. It never stays locked, whatever the length of the stop
+   * - Receive clock stops while an acknowledge is high
+     - agr_phc keeps the acknowledge and the snapshot while the request stays high. The follower may load that
+       snapshot when its clock resumes, but a stop of 4 µs or more also raises the hold, which sends the
+       follower back to WAIT before it can lock, and a shorter stop fails the age check
+
+In the windows above, a frame whose start falls in those receive cycles gets a wrong ingress time while the
+time is reported valid.
+
+Acquisition and accuracy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the reset settings, a follower locks about 4,620 receive cycles (11.8 µs, about 4,620 core cycles) after the
+end of its receive reset or of the core reset. This is about ten cycles of handshake, one cycle of phase set,
+512 cycles of SETTLE and 4,097 cycles in bound. A wait near the wrap of bit 29 adds up to about 200 cycles
+(0.5 µs). The same time applies at every offset from −100 to +100 ppm, because the phase set leaves only the
+sampling error and the proportional loop removes it within SETTLE.
+
+The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left by
+the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
+residence counter's 16 hidden bits have drifted against the 0.16 ns pattern (after seconds at the reset
+increment). These figures were measured by a simulation of agr_phc, agr_tfwatch and agr_tfollow alone, which
+is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm of
+10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and a
+mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
+1.16 ns, depending on the phase.
 
 Settings and commit
 ===================
@@ -1102,18 +1356,18 @@ The follower registers are listed below.
    * - 0x140
      - TF_GAIN
      - RW
-     - 0x0
+     - 0xE06
      - Loop gains
    * - 0x144
      - TF_LOCK_BOUND
      - RW
-     - 0x0
+     - 0x8000
      - Lock bound in 2^-16 ns
    * - 0x148
      - TF_LOCK_COUNT
      - RW
-     - 0x0
-     - Lock count in cycles
+     - 0x1000
+     - Lock count in receive cycles
 
 .. list-table:: TF_GAIN fields
    :header-rows: 1
@@ -1126,13 +1380,13 @@ The follower registers are listed below.
    * - 4:0
      - KP_SHIFT
      - RW
-     - 0
-     - Proportional gain 2^-KP_SHIFT
+     - 6
+     - Proportional gain 2^-KP_SHIFT. Values below 3 act as 3
    * - 12:8
      - KI_SHIFT
      - RW
-     - 0
-     - Integral gain 2^-KI_SHIFT
+     - 14
+     - Integral gain 2^-KI_SHIFT. Values below 10 act as 10
 
 .. list-table:: TF_LOCK_BOUND fields
    :header-rows: 1
@@ -1145,8 +1399,8 @@ The follower registers are listed below.
    * - 15:0
      - BOUND
      - RW
-     - 0
-     - Lock bound
+     - 0x8000
+     - Lock bound. Bits 3:0 are ignored
 
 .. list-table:: TF_LOCK_COUNT fields
    :header-rows: 1
@@ -1159,7 +1413,7 @@ The follower registers are listed below.
    * - 15:0
      - COUNT
      - RW
-     - 0
+     - 4096
      - Lock count
 
 The queue registers are listed below. A read of TSQ_TAG pops the head entry and latches its time word into
