@@ -130,7 +130,10 @@ module agr_tfwatch (
 `ifndef SYNTHESIS
   default clocking check_clock @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n); a_no_lock_in_hold :
+  default disable iff (!i_rst_n);
+
+  // hold and lock status
+  a_no_lock_in_hold :
   assert property (o_hold |-> !o_locked);
   a_hold_kept :
   assert property (hold_r && !ack_rise |=> hold_r);
