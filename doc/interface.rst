@@ -677,7 +677,7 @@ The lock detector works on a filtered error φ in 2^-12 ns, cleared at the phase
 TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ floor(TF_LOCK_BOUND /
 16), so bits 3:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
 response to a step of the sampling phase, so the sawtooth of section 9.5.1 does not take the follower out of
-lock.
+lock. The filter and the reset bound are matched to the reset gains, and slower gains need a larger bound.
 
 A lock counter is loaded with TF_LOCK_COUNT at the start of TRACK. In each TRACK cycle it counts down to zero
 while the error is in bound and is loaded again when it is not. The rules for o_locked are listed below.

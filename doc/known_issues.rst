@@ -27,14 +27,22 @@ The deviations below are part of the design and are stated in the interface spec
        the insert
      - The checksum leaves first and cannot be taken back. Only a frame that already carries a control
        character or ends early is affected.
+   * - A follower reports lock with a stale time for a few receive cycles after its clock resumes from a
+       stop (up to four) and after the core reset is asserted (up to three)
+     - The stop or the reset is seen only through synchronizers. A frame that starts in those cycles gets a
+       wrong ingress time while the time is valid.
+   * - At receive-clock offsets close to zero the ingress time has a static error of up to ±1.28 ns
+     - The compare cannot see where the receive edge falls within a core cycle, and without drift that phase
+       does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from
+       20 ppm on.
 
 Features not built
 ==================
 
-The functions below are specified but not built yet. Their registers (TF_GAIN, TF_LOCK_BOUND,
-TF_LOCK_COUNT, TSQ_STATUS, TSQ_TAG, TSQ_TIME, TSQ_DROPS, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD,
-STROBE_CTRL and EVENT_CTRL) are decoded, read as their reset values and ignore writes. The interrupt causes
-TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
+The functions below are specified but not built yet. Their registers (TSQ_STATUS, TSQ_TAG, TSQ_TIME,
+TSQ_DROPS, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD, STROBE_CTRL and EVENT_CTRL) are decoded, read as
+their reset values and ignore writes. The interrupt causes TSQ_PUSH, TSQ_DROP, STROBE_DISARM, PPS and EVENT are
+never set.
 
 .. list-table::
    :header-rows: 1
@@ -42,10 +50,6 @@ TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
 
    * - Function
      - Effect today
-   * - Time followers
-     - The ingress time is always invalid, so every ingress candidate whose action subtracts, adds or
-       queues is counted as errored, and one that subtracts or adds leaves with the error character.
-       RX_LOCKED reads zero.
    * - Two-step timestamp queue
      - The QUEUE action bit pushes nothing. The queue registers read zero and TSQ_TAG answers as an empty
        queue. The path's timestamp output still fires for some errored frames (runts with QUEUE set), which
@@ -78,6 +82,20 @@ The targets and checks below have not been met or not yet run.
      - Met with 3 ps to spare by the synthesis tool's layout estimate, on the time-of-day update. The
        margin is thin, and by ideal clocks before repair the worst endpoint is at -177 ps. No layout has
        been run, so the slow and fast corners after routing are not known.
+   * - Time follower budget of 1,000 cells and about 120 flip-flops per port
+     - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
+       and the same for agr_tfwatch) reports 1,370 cells and 305 flip-flops for agr_tfollow and 84 cells
+       and 23 flip-flops for agr_tfwatch, 1,454 cells and 328 flip-flops a port. The counter (64), the
+       coarse synchronizer (36) and the settings crossing with its stability check (114) alone pass the
+       flip-flop figure.
+   * - Time follower accuracy and lock time
+     - The figures in the specification come from a simulation of agr_phc, agr_tfwatch and agr_tfollow
+       alone, outside make test. No unit testbench of the follower exists yet, and no top-level test checks
+       the ingress operand against its ideal.
+   * - Lock of a follower at gains slower than the reset gains
+     - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
+       the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
+       count. A larger TF_LOCK_BOUND is needed with slower gains.
    * - coverage and pnr make targets
      - Not present. They join once every unit runs at the top level. Gate-level simulation and the
        equivalence check of a netlist have not been run.
