@@ -12,6 +12,7 @@ module agr_phc
     output logic     [         31:0] o_reg_rdata,
     output logic                     o_reg_err,
     output tod_t                     o_tod,
+    output incr_t                    o_incr,
     output corr_t                    o_res,
     output logic     [         11:0] o_res_gray,
     output logic     [          1:0] o_epoch_gray,
@@ -646,6 +647,7 @@ module agr_phc
   // Outputs
   // ==========================================================================
   assign o_tod = tod_r;
+  assign o_incr = incr_r;
   assign o_res = res_r[RES_W-1:RES_HIDDEN_W];
   assign o_res_gray = res_gray_r;
   assign o_epoch_gray = epoch_gray_r;
