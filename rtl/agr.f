@@ -10,6 +10,7 @@ rtl/agr_fcs.sv
 rtl/agr_edit.sv
 rtl/agr_path.sv
 rtl/agr_phc.sv
+rtl/agr_event.sv
 rtl/agr_regs.sv
 rtl/agr_rxcfg.sv
 rtl/agr_top.sv
