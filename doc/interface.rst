@@ -563,6 +563,131 @@ counting when it leaves reset and while the port's receive domain is in reset.
 o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
 writing one. A set event in the same cycle as a clearing write leaves the bit set.
 
+Event unit
+==========
+
+The event unit runs on the core clock. It drives the one-pulse-per-second output o_pps and the strobe
+o_strobe from the time of day, and it time-stamps edges of the two event inputs into the timestamp queue.
+Both outputs leave flip-flops. A core reset disarms the strobe, ends a running pulse and clears every setting
+of the unit. No other reset affects it.
+
+In this section T_k is the time of day taken at core edge E_k and visible in cycle k, I is the increment in
+force and r is the largest slew amount per edge (PHC_SLEW_RATE in nanoseconds, zero when no slew runs).
+The unit works on T and I truncated to 2^-8 ns. Its rules assume an increment from 1 ns to 4 ns.
+
+Output edges
+------------
+
+An output pulse for a target time t is decided on the time of day of one cycle and leaves a flip-flop two
+edges later. The unit therefore uses the lead L = 2 × I + floor(I / 2), both terms in 2^-8 ns, and says that
+t is reached in cycle n when T_n + L ≥ t. The pulse rises at E_{n+2}, where n is the first cycle in which t is
+reached.
+
+When no load or step takes effect at E_{n+1} or E_{n+2} and the increment does not change between E_n and
+E_{n+2}, the error e = T_{n+2} − t of the rising edge is bounded as shown below. Without a slew the pulse
+therefore rises at the core edge whose time of day is nearest the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bound of e
+   * - No slew
+     - −I/2 ≤ e < I/2 + 1/64 ns
+   * - Slew running
+     - −I/2 − 2r ≤ e < I/2 + 3r + 1/64 ns
+
+One pulse per second
+--------------------
+
+Let A_n hold when the nanoseconds and fraction of T_n plus L reach 10^9 ns, that is when the next whole
+second is reached in cycle n. o_pps rises at E_{n+2} when A_n holds, A_{n−1} does not and E_n is not a load
+or step edge. It then stays high for PPS_WIDTH core cycles. With PPS_WIDTH = 0 o_pps stays low, and the PPS
+interrupt cause is still set once a second. The PPS cause is set in the same way whatever the width, one
+cycle after o_pps rises.
+
+Only counting produces a pulse. A load or step that lands within L before a whole second, or that passes
+over it, gives no pulse for that second. A load or step backwards gives a second that has already been
+announced a second pulse when the time of day counts through it again. A PPS_WIDTH write applies from the
+next pulse on, and a pulse that starts while one is still high starts its width again.
+
+Strobe
+------
+
+The strobe produces one-cycle pulses at a start time and then every STROBE_PERIOD nanoseconds. The start is
+STROBE_SEC (seconds 31:0) and STROBE_NSEC. The targets are t_0 = start and t_{j+1} = t_j + STROBE_PERIOD,
+carried from nanoseconds into seconds at 10^9, so a period that divides a second keeps the pulses aligned
+to the epoch of the time of day. Each pulse rises by the rule of the output edges. While the strobe is armed,
+STROBE_SEC and STROBE_NSEC read the target of the next pulse, and from the second cycle after a pulse they
+hold the next target.
+
+Seconds are compared modulo 2^32 with seconds 31:0 of the time of day, and seconds 47:32 are ignored. A
+target counts as reached when its seconds lie 2^31 or more behind the time-of-day seconds modulo 2^32, or
+when they equal the time-of-day seconds of T_n + L and the nanoseconds are reached. A start more than 2^31
+seconds ahead therefore counts as missed.
+
+The strobe is controlled as listed below. E is the edge that ends the access phase of the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - STROBE_CTRL write with ARM = 1 while disarmed
+     - Armed at E. If the start is already reached in the access cycle, the start counts as missed
+   * - STROBE_CTRL write with ARM = 1 while armed
+     - No effect
+   * - STROBE_CTRL write with ARM = 0
+     - Disarmed at E. A pulse that would rise at E or later is not produced, and STROBE_DISARM is not set
+   * - Pulse with STROBE_PERIOD = 0
+     - The strobe disarms at the pulse edge (one-shot)
+   * - Pulse with STROBE_PERIOD from 32 to 10^9
+     - The target advances by the period and the strobe stays armed
+   * - Write to STROBE_SEC, STROBE_NSEC or STROBE_PERIOD while armed
+     - Refused with PSLVERR
+   * - STROBE_NSEC write of 10^9 or more
+     - Refused with PSLVERR
+   * - STROBE_PERIOD write from 1 to 31 or above 10^9
+     - Refused with PSLVERR
+
+A target is missed when it is first reached through a load or step edge rather than by counting, or at
+arming. The strobe then disarms without a pulse and sets the STROBE_DISARM interrupt cause. ARM reads 0 and
+the cause is set at most eight core cycles after the load or step edge, or after E for a missed start. A
+load or step backwards keeps the schedule, and the next pulse comes when the time of day reaches its target
+again. A slew does not disarm the strobe. The pulses follow the slewed time of day, within the bound of the
+output edges. The shortest period of 32 ns covers the cycles that the unit needs to advance a target, so
+counting alone never misses one.
+
+Event inputs
+------------
+
+Each event input passes a two-flip-flop synchronizer. EVENT_CTRL selects per input whether it is captured
+and on which edge. Let the input change at time τ and let E_a be the first core edge after τ, at which the
+first synchronizer stage takes the new level. The edge is seen in cycle a+1, and when it is the selected
+edge of an enabled input the unit drives a one-cycle pulse on o_capture_valid in cycle a+2 and sets the EVENT
+interrupt cause one cycle later. The capture carries the time and step epoch below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - o_capture_time
+     - C = T_{a+1} − 1.5 × I rounded to the nearest nanosecond, as seconds 1:0 and nanoseconds
+   * - o_capture_epoch
+     - The binary step epoch visible in cycle a+1
+
+The change lies within the increment before E_a, and C removes the synchronizer delay to the middle of that
+increment. Let τ also denote the time of day at the change, taken as linear between core edges. When no
+load or step takes effect at E_a or E_{a+1} and the increment does not change, the capture error is bounded
+by abs(C − τ) ≤ I/2 + 0.5 ns + 1/128 ns + 2r. At the reset increment without a slew this is 1.79 ns. A change
+at or near a core edge may be taken by either edge, and the bound holds for both. A load or step at E_a or
+E_{a+1} gives C in the new time scale together with the new epoch.
+
+Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
+carry the same time. Edges seen in the first three cycles after the core reset ends are ignored while the
+synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
+
 Register map
 ============
 
@@ -675,7 +800,7 @@ The global registers are listed below.
      - STROBE_DISARM
      - W1C
      - 0
-     - A load or step disarmed the strobe
+     - A strobe target was missed and the strobe disarmed
    * - 6
      - LOCK_LOST
      - W1C
@@ -685,7 +810,7 @@ The global registers are listed below.
      - PPS
      - W1C
      - 0
-     - A second boundary passed
+     - A 1PPS pulse started, whatever PPS_WIDTH
    * - 8
      - EVENT
      - W1C
@@ -1291,12 +1416,12 @@ The event registers are listed below.
      - STROBE_SEC
      - RW
      - 0x0
-     - Strobe start seconds 31:0
+     - Strobe start seconds 31:0, next target while armed
    * - 0x1C8
      - STROBE_NSEC
      - RW
      - 0x0
-     - Strobe start nanoseconds
+     - Strobe start nanoseconds, next target while armed
    * - 0x1CC
      - STROBE_PERIOD
      - RW
@@ -1306,7 +1431,7 @@ The event registers are listed below.
      - STROBE_CTRL
      - RW
      - 0x0
-     - Strobe arm
+     - Strobe arm and state
    * - 0x1D4
      - EVENT_CTRL
      - RW
@@ -1325,7 +1450,7 @@ The event registers are listed below.
      - WIDTH
      - RW
      - 0
-     - Pulse width in core cycles
+     - Pulse width in core cycles. 0 keeps o_pps low
 
 .. list-table:: STROBE_NSEC fields
    :header-rows: 1
@@ -1339,7 +1464,7 @@ The event registers are listed below.
      - NSEC
      - RW
      - 0
-     - Start nanoseconds
+     - Start or next target nanoseconds, below 10^9
 
 .. list-table:: STROBE_PERIOD fields
    :header-rows: 1
@@ -1353,7 +1478,7 @@ The event registers are listed below.
      - PERIOD
      - RW
      - 0
-     - Period in nanoseconds
+     - Period in nanoseconds, 0 for a single pulse or 32 to 10^9
 
 .. list-table:: STROBE_CTRL fields
    :header-rows: 1
@@ -1367,7 +1492,7 @@ The event registers are listed below.
      - ARM
      - RW
      - 0
-     - Write 1 to arm. Reads 1 while armed
+     - Write 1 to arm and 0 to disarm. Reads 1 while armed
 
 .. list-table:: EVENT_CTRL fields
    :header-rows: 1
