@@ -32,9 +32,8 @@ Features not built
 ==================
 
 The functions below are specified but not built yet. Their registers (TF_GAIN, TF_LOCK_BOUND,
-TF_LOCK_COUNT, TSQ_STATUS, TSQ_TAG, TSQ_TIME, TSQ_DROPS, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD,
-STROBE_CTRL and EVENT_CTRL) are decoded, read as their reset values and ignore writes. The interrupt causes
-TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
+TF_LOCK_COUNT, TSQ_STATUS, TSQ_TAG, TSQ_TIME and TSQ_DROPS) are decoded, read as their reset values and
+ignore writes. The interrupt causes TSQ_PUSH, TSQ_DROP and LOCK_LOST are never set.
 
 .. list-table::
    :header-rows: 1
@@ -50,8 +49,8 @@ TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
      - The QUEUE action bit pushes nothing. The queue registers read zero and TSQ_TAG answers as an empty
        queue. The path's timestamp output still fires for some errored frames (runts with QUEUE set), which
        the specification forbids, so it must be gated when the queue is built.
-   * - 1PPS, strobe and event capture
-     - o_pps and o_strobe are held low and i_event is ignored.
+   * - Event entries in the queue
+     - The event unit captures its inputs and sets the EVENT cause, but the captures reach no queue.
    * - Switch-fabric loop in the top-level testbench
      - The residence invariant (subtract plus add equals residence time) and the ingress accuracy target
        need the followers and are not tested.

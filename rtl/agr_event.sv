@@ -209,8 +209,8 @@ module agr_event
 
   assign incr_fine = {i_incr.nsec, i_incr.frac[FRAC_W-1-:FINE_W]};
   assign lead_fine = LEAD_W'({incr_fine, 1'b0}) + LEAD_W'(incr_fine >> 1);
-  assign lag_fine = LEAD_W'(incr_fine) + LEAD_W'(incr_fine >> 1);
-  assign tod_fine = {i_tod.nsec, i_tod.frac[FRAC_W-1-:FINE_W]};
+  assign lag_fine  = LEAD_W'(incr_fine) + LEAD_W'(incr_fine >> 1);
+  assign tod_fine  = {i_tod.nsec, i_tod.frac[FRAC_W-1-:FINE_W]};
 
   // ==========================================================================
   // Second and target compares
@@ -351,12 +351,12 @@ module agr_event
   // The nanosecond step and its carry into the seconds finish even when a
   // disarm write lands in between, so the target never reads half moved.
   always_comb begin
-    strobe_sec_nxt = strobe_sec_r + STROBE_SEC_W'(sec_carry_r);
+    strobe_sec_nxt  = strobe_sec_r + STROBE_SEC_W'(sec_carry_r);
     strobe_nsec_nxt = strobe_nsec_r;
-    sec_carry_nxt = 1'b0;
+    sec_carry_nxt   = 1'b0;
     if (strobe_state_r == STROBE_ADD) begin
       strobe_nsec_nxt = period_sum[NSEC_W-1:0];
-      sec_carry_nxt = wrap_r;
+      sec_carry_nxt   = wrap_r;
     end
     if (write_strobe_sec) begin
       strobe_sec_nxt = i_reg.wdata;
@@ -404,7 +404,7 @@ module agr_event
   logic [UP_W-1:0] capture_up;
   logic capture_borrow;
 
-  assign capture_low = {2'b00, tod_low} + (LOW_W + 2)'(ROUND_HALF) - (LOW_W + 2)'(lag_fine);
+  assign capture_low  = {2'b00, tod_low} + (LOW_W + 2)'(ROUND_HALF) - (LOW_W + 2)'(lag_fine);
   assign capture_down = capture_low[LOW_W+1];
 
   // The decrement flips every bit whose lower bits are all zero. The mask is
@@ -525,8 +525,9 @@ module agr_event
   assert property (strobe_period_r == '0
       || (strobe_period_r >= MIN_PERIOD && strobe_period_r <= NSEC_PER_SEC));
   a_target_held :
-  assert property (armed && !sec_carry_r && strobe_state_r != STROBE_ADD
-      |=> $stable({strobe_sec_r, strobe_nsec_r}));
+  assert property (armed && !sec_carry_r && strobe_state_r != STROBE_ADD |=> $stable(
+      {strobe_sec_r, strobe_nsec_r}
+  ));
   a_period_held :
   assert property (armed |=> $stable(strobe_period_r));
   a_state_legal :
@@ -556,8 +557,9 @@ module agr_event
   a_capture_nsec :
   assert property (o_capture_valid != '0 |-> capture_time_r.nsec < NSEC_PER_SEC);
   a_capture_enabled :
-  assert property (o_capture_valid != '0 |-> ($past(event_enable_r) & o_capture_valid)
-      == o_capture_valid);
+  assert property (o_capture_valid != '0 |-> ($past(
+      event_enable_r
+  ) & o_capture_valid) == o_capture_valid);
   a_capture_low :
   assert property (capture_low[LOW_W+1:LOW_W] != 2'b01);
   a_capture_borrow :

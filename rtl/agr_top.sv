@@ -47,10 +47,10 @@ module agr_top
     output logic                  o_pslverr,
 
     // interrupt, time outputs and event inputs
-    output logic       o_irq,
-    output logic       o_pps,
-    output logic       o_strobe,
-    input  logic [1:0] i_event
+    output logic                    o_irq,
+    output logic                    o_pps,
+    output logic                    o_strobe,
+    input  logic [EVENT_INPUTS-1:0] i_event
 );
 
   // ==========================================================================
@@ -60,6 +60,7 @@ module agr_top
   logic     [         31:0] phc_rdata;
   logic                     phc_err;
   tod_t                     tod;
+  incr_t                    incr;
   corr_t                    res;
   logic     [         11:0] res_gray;
   logic     [          1:0] epoch_gray;
@@ -77,6 +78,7 @@ module agr_top
       .o_reg_rdata (phc_rdata),
       .o_reg_err   (phc_err),
       .o_tod       (tod),
+      .o_incr      (incr),
       .o_res       (res),
       .o_res_gray  (res_gray),
       .o_epoch_gray(epoch_gray),
@@ -85,6 +87,11 @@ module agr_top
       .o_snap_ack  (snap_ack),
       .o_snap      (snap)
   );
+
+  // step epoch in binary for the core-domain users
+  epoch_t epoch;
+
+  assign epoch = {epoch_gray[1], epoch_gray[1] ^ epoch_gray[0]};
 
   // ==========================================================================
   // Register file
@@ -102,12 +109,12 @@ module agr_top
   logic           [NUM_PORTS-1:0]      rx_locked;
   logic           [NUM_PORTS-1:0]      lock_lost;
   reg_req_t                            tsq_reg;
-  logic           [          31:0]     tsq_rdata;
+  logic           [         31:0]      tsq_rdata;
   logic                                tsq_err;
   logic                                tsq_push;
   logic                                tsq_drop;
   reg_req_t                            event_reg;
-  logic           [          31:0]     event_rdata;
+  logic           [         31:0]      event_rdata;
   logic                                event_err;
   logic                                pps_irq;
   logic                                strobe_disarm;
@@ -261,32 +268,55 @@ module agr_top
   end
 
   // ==========================================================================
+  // 1PPS, strobe and event inputs
+  // ==========================================================================
+  // the queue is not built yet, so the captures stay open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [EVENT_INPUTS-1:0] capture_valid;
+  tsq_time_t [EVENT_INPUTS-1:0] capture_time;
+  epoch_t    [EVENT_INPUTS-1:0] capture_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  agr_event u_event (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg          (event_reg),
+      .o_reg_rdata    (event_rdata),
+      .o_reg_err      (event_err),
+      .i_tod          (tod),
+      .i_incr         (incr),
+      .i_epoch        (epoch),
+      .i_step_pulse   (step_pulse),
+      .i_event        (i_event),
+      .o_pps          (o_pps),
+      .o_strobe       (o_strobe),
+      .o_capture_valid(capture_valid),
+      .o_capture_time (capture_time),
+      .o_capture_epoch(capture_epoch),
+      .o_pps_irq      (pps_irq),
+      .o_strobe_disarm(strobe_disarm),
+      .o_event_irq    (event_irq)
+  );
+
+  // ==========================================================================
   // Not built yet
   // ==========================================================================
-  // The followers, the queue and the event unit land later. Their outputs
+  // The followers and the queue land later. Their outputs
   // are held inactive and their inputs are left open.
-  assign o_pps    = 1'b0;
-  assign o_strobe = 1'b0;
-  assign snap_req = '0;
+  assign snap_req  = '0;
 
-  assign rx_locked     = '0;
-  assign lock_lost     = '0;
-  assign tsq_push      = 1'b0;
-  assign tsq_drop      = 1'b0;
-  assign event_rdata   = '0;
-  assign event_err     = 1'b0;
-  assign pps_irq       = 1'b0;
-  assign strobe_disarm = 1'b0;
-  assign event_irq     = 1'b0;
+  assign rx_locked = '0;
+  assign lock_lost = '0;
+  assign tsq_push  = 1'b0;
+  assign tsq_drop  = 1'b0;
 
   // the queue answers as an empty queue
-  assign tsq_rdata     = '0;
-  assign tsq_err       = tsq_reg.rd && (tsq_reg.addr == 12'h184);
+  assign tsq_rdata = '0;
+  assign tsq_err   = tsq_reg.rd && (tsq_reg.addr == 12'h184);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{i_event, res_gray, epoch_gray, snap_ack, snap, tf_cfg, tsq_reg,
-                          event_reg};
+  assign unused_later = ^{res_gray, snap_ack, snap, tf_cfg, tsq_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
