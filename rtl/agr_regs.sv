@@ -94,6 +94,8 @@ module agr_regs
   localparam int SETTLE_W = TOGGLE_STAGES + 1;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
+  localparam int PENDING_W = 3;
+  localparam int SLOT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int STATUS_PORTS_W = 8;
 
   // interrupt causes
@@ -202,51 +204,63 @@ module agr_regs
   } commit_state_e;
 
   // settings shadow
-  logic           [     PORT_W-1:0]                    set_port_r;
-  latency_t                                            set_tx_latency_r;
-  latency_t                                            set_rx_latency_r;
-  asym_t                                               set_asym_r;
-  action_t        [EVENT_TYPES-1:0]                    set_tx_actions_r;
-  action_t        [EVENT_TYPES-1:0]                    set_rx_actions_r;
+  logic           [     PORT_W-1:0]      set_port_r;
+  latency_t                              set_tx_latency_r;
+  latency_t                              set_rx_latency_r;
+  asym_t                                 set_asym_r;
+  action_t        [EVENT_TYPES-1:0]      set_tx_actions_r;
+  action_t        [EVENT_TYPES-1:0]      set_rx_actions_r;
 
   // commit
-  commit_state_e                                       commit_state_r;
-  commit_state_e                                       commit_state_nxt;
-  logic           [    TIMER_W-1:0]                    timer_r;
-  logic           [    TIMER_W-1:0]                    timer_nxt;
-  logic                                                ack_low_seen_r;
-  logic                                                ack_low_seen_nxt;
-  logic           [  NUM_PORTS-1:0]                    req_r;
-  logic           [  NUM_PORTS-1:0]                    req_nxt;
-  logic           [  NUM_PORTS-1:0]                    invalid_r;
-  logic           [  NUM_PORTS-1:0]                    invalid_nxt;
-  logic           [  NUM_PORTS-1:0]                    rx_valid_r;
-  logic           [  NUM_PORTS-1:0]                    rx_valid_nxt;
-  path_settings_t [  NUM_PORTS-1:0]                    tx_settings_r;
+  commit_state_e                         commit_state_r;
+  commit_state_e                         commit_state_nxt;
+  logic           [    TIMER_W-1:0]      timer_r;
+  logic           [    TIMER_W-1:0]      timer_nxt;
+  logic                                  ack_low_seen_r;
+  logic                                  ack_low_seen_nxt;
+  logic           [  NUM_PORTS-1:0]      req_r;
+  logic           [  NUM_PORTS-1:0]      req_nxt;
+  logic           [  NUM_PORTS-1:0]      invalid_r;
+  logic           [  NUM_PORTS-1:0]      invalid_nxt;
+  logic           [  NUM_PORTS-1:0]      rx_valid_r;
+  logic           [  NUM_PORTS-1:0]      rx_valid_nxt;
+  path_settings_t [  NUM_PORTS-1:0]      tx_settings_r;
 
   // status and interrupts
-  logic           [  NUM_PORTS-1:0]                    dropped_r;
-  logic           [  NUM_PORTS-1:0]                    dropped_nxt;
-  logic           [      IRQ_W-1:0]                    irq_status_r;
-  logic           [      IRQ_W-1:0]                    irq_status_nxt;
-  logic           [      IRQ_W-1:0]                    irq_enable_r;
+  logic           [  NUM_PORTS-1:0]      dropped_r;
+  logic           [  NUM_PORTS-1:0]      dropped_nxt;
+  logic           [      IRQ_W-1:0]      irq_status_r;
+  logic           [      IRQ_W-1:0]      irq_status_nxt;
+  logic           [      IRQ_W-1:0]      irq_enable_r;
 
   // follower settings
-  tf_cfg_t                                             tf_cfg_r;
+  tf_cfg_t                               tf_cfg_r;
 
   // crossings
-  logic           [  NUM_PORTS-1:0]                    ack_sync;
-  logic           [  NUM_PORTS-1:0]                    ready_sync;
-  logic           [  NUM_PORTS-1:0]                    ready_prev_r;
-  logic           [  NUM_PORTS-1:0][              2:0] toggle_sync;
-  logic           [  NUM_PORTS-1:0][              2:0] toggle_prev_r;
-  logic           [   SETTLE_W-1:0]                    settle_r;
+  logic           [  NUM_PORTS-1:0]      ack_sync;
+  logic           [  NUM_PORTS-1:0]      ready_sync;
+  logic           [  NUM_PORTS-1:0]      ready_prev_r;
+  logic           [  NUM_PORTS-1:0][2:0] toggle_sync;
+  logic           [  NUM_PORTS-1:0][2:0] toggle_prev_r;
+  logic           [   SETTLE_W-1:0]      settle_r;
 
-  // counters
-  counter_t       [  NUM_PORTS-1:0][COUNTER_KINDS-1:0] count_r;
+  // counters, slot s of a ring holding port (head_r + s) mod NUM_PORTS
+  typedef logic [PENDING_W-1:0] pending_t;
 
-  logic                                                busy;
+  counter_t [COUNTER_KINDS-1:0][    NUM_PORTS-1:0] ring_r;
+  pending_t [    NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_r;
+  logic     [       SLOT_W-1:0]                    head_r;
+
+  logic                                            busy;
   assign busy = (commit_state_r != COMMIT_IDLE);
+
+  // slot of the port in the counter rings
+  logic [  SLOT_W:0] slot_gap;
+  logic [SLOT_W-1:0] counter_slot;
+
+  assign slot_gap = (SLOT_W + 1)'(counter_port) - (SLOT_W + 1)'(head_r);
+  assign counter_slot = slot_gap[SLOT_W] ? SLOT_W'(slot_gap + (SLOT_W + 1)'(NUM_PORTS)) :
+                                           SLOT_W'(slot_gap);
 
   // ==========================================================================
   // Refusals and write enable
@@ -278,33 +292,33 @@ module agr_regs
     mapped    = 1'b1;
     read_data = '0;
     unique case (addr)
-      ADDR_ID: read_data = ID_VALUE;
+      ADDR_ID:             read_data = ID_VALUE;
       ADDR_CONFIG: begin
         read_data[3:0]  = 4'(NUM_PORTS);
         read_data[5:4]  = 2'(MAX_VLAN);
         read_data[14:8] = 7'(TSQ_DEPTH);
       end
-      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_r;
+      ADDR_IRQ_STATUS:     read_data[IRQ_W-1:0] = irq_status_r;
+      ADDR_IRQ_ENABLE:     read_data[IRQ_W-1:0] = irq_enable_r;
       ADDR_PORT_STATUS: begin
         read_data[NUM_PORTS-1:0]               = ready_sync;
         read_data[STATUS_PORTS_W+:NUM_PORTS]   = i_rx_locked;
         read_data[2*STATUS_PORTS_W+:NUM_PORTS] = rx_valid_r;
       end
-      ADDR_RX_DROPPED: read_data[NUM_PORTS-1:0] = dropped_r;
-      ADDR_SET_PORT: read_data[PORT_W-1:0] = set_port_r;
+      ADDR_RX_DROPPED:     read_data[NUM_PORTS-1:0] = dropped_r;
+      ADDR_SET_PORT:       read_data[PORT_W-1:0] = set_port_r;
       ADDR_SET_TX_LATENCY: read_data[LAT_W-1:0] = set_tx_latency_r;
       ADDR_SET_RX_LATENCY: read_data[LAT_W-1:0] = set_rx_latency_r;
-      ADDR_SET_ASYMMETRY: read_data = 32'(set_asym_r);
+      ADDR_SET_ASYMMETRY:  read_data = 32'(set_asym_r);
       ADDR_SET_TX_ACTIONS: read_data[ACTIONS_W-1:0] = set_tx_actions_r;
       ADDR_SET_RX_ACTIONS: read_data[ACTIONS_W-1:0] = set_rx_actions_r;
-      ADDR_SET_COMMIT: read_data[0] = busy;
+      ADDR_SET_COMMIT:     read_data[0] = busy;
       ADDR_TF_GAIN: begin
         read_data[KP_LSB+:SHIFT_W] = tf_cfg_r.kp_shift;
         read_data[KI_LSB+:SHIFT_W] = tf_cfg_r.ki_shift;
       end
-      ADDR_TF_LOCK_BOUND: read_data[LOCK_W-1:0] = tf_cfg_r.lock_bound;
-      ADDR_TF_LOCK_COUNT: read_data[LOCK_W-1:0] = tf_cfg_r.lock_count;
+      ADDR_TF_LOCK_BOUND:  read_data[LOCK_W-1:0] = tf_cfg_r.lock_bound;
+      ADDR_TF_LOCK_COUNT:  read_data[LOCK_W-1:0] = tf_cfg_r.lock_count;
       default: begin
         if (sel_phc) begin
           read_data = i_phc_rdata;
@@ -314,10 +328,10 @@ module agr_regs
           read_data = i_event_rdata;
         end else if (sel_counter) begin
           // selected by compare so that no index runs past the counter array
-          for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int slot = 0; slot < NUM_PORTS; slot++) begin
             for (int kind = 0; kind < COUNTER_KINDS; kind++) begin
-              if (32'(counter_port) == port && 32'(counter_kind) == kind) begin
-                read_data = count_r[port][kind];
+              if (32'(counter_slot) == slot && 32'(counter_kind) == kind) begin
+                read_data = ring_r[kind][slot];
               end
             end
           end
@@ -328,8 +342,8 @@ module agr_regs
     endcase
   end
 
-  assign o_pready  = i_rst_n;
-  assign o_prdata  = read_access ? read_data : '0;
+  assign o_pready = i_rst_n;
+  assign o_prdata = read_access ? read_data : '0;
   assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err) |
                                (sel_tsq & i_tsq_err) | (sel_event & i_event_err));
 
@@ -580,30 +594,72 @@ module agr_regs
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_counters
-    logic [              2:0] rx_change;
-    logic [COUNTER_KINDS-1:0] tx_hit;
-    logic [COUNTER_KINDS-1:0] rx_hit;
+  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] tx_hit;
+  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] rx_hit;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_hits
+    logic [2:0] rx_change;
 
     assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) &
                        {3{settle_r[SETTLE_W-1] & ready_sync[p]}};
 
     // toggle bits follow the path_events_t packing
-    assign tx_hit[KIND_EDITED] = i_tx_events[p].edited;
-    assign tx_hit[KIND_SKIPPED] = i_tx_events[p].skipped;
-    assign tx_hit[KIND_ERRORED] = i_tx_events[p].errored;
-    assign rx_hit[KIND_EDITED] = rx_change[2];
-    assign rx_hit[KIND_SKIPPED] = rx_change[1];
-    assign rx_hit[KIND_ERRORED] = rx_change[0];
+    assign tx_hit[p][KIND_EDITED] = i_tx_events[p].edited;
+    assign tx_hit[p][KIND_SKIPPED] = i_tx_events[p].skipped;
+    assign tx_hit[p][KIND_ERRORED] = i_tx_events[p].errored;
+    assign rx_hit[p][KIND_EDITED] = rx_change[2];
+    assign rx_hit[p][KIND_SKIPPED] = rx_change[1];
+    assign rx_hit[p][KIND_ERRORED] = rx_change[0];
+  end
 
-    for (genvar k = 0; k < COUNTER_KINDS; k++) begin : g_kind
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          count_r[p][k] <= '0;
-        end else begin
-          count_r[p][k] <= count_r[p][k] + COUNTER_W'(tx_hit[k]) + COUNTER_W'(rx_hit[k]);
+  // Events wait in a pending count until their port's counters pass slot 0,
+  // where one adder per kind adds them. A port comes round every NUM_PORTS
+  // cycles, and the pending count covers the events of both directions in
+  // that time.
+  logic [SLOT_W-1:0] head_nxt;
+  pending_t [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_nxt;
+  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_over;
+  counter_t [COUNTER_KINDS-1:0][NUM_PORTS-1:0] ring_nxt;
+
+  assign head_nxt = (32'(head_r) == NUM_PORTS - 1) ? '0 : head_r + 1'b1;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < COUNTER_KINDS; k++) begin
+        logic [PENDING_W:0] sum;
+        sum = (32'(head_r) == p) ? '0 : (PENDING_W + 1)'(pending_r[p][k]);
+        sum = sum + (PENDING_W + 1)'(tx_hit[p][k]) + (PENDING_W + 1)'(rx_hit[p][k]);
+        pending_nxt[p][k] = sum[PENDING_W] ? '1 : sum[PENDING_W-1:0];
+        pending_over[p][k] = sum[PENDING_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < COUNTER_KINDS; k++) begin
+      pending_t head_pending;
+      head_pending = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (32'(head_r) == p) begin
+          head_pending = pending_r[p][k];
         end
       end
+      for (int slot = 0; slot < NUM_PORTS - 1; slot++) begin
+        ring_nxt[k][slot] = ring_r[k][slot+1];
+      end
+      ring_nxt[k][NUM_PORTS-1] = ring_r[k][0] + COUNTER_W'(head_pending);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r    <= '0;
+      pending_r <= '0;
+      ring_r    <= '0;
+    end else begin
+      head_r    <= head_nxt;
+      pending_r <= pending_nxt;
+      ring_r    <= ring_nxt;
     end
   end
 
@@ -685,6 +741,13 @@ module agr_regs
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         dropped_r[p] && !dropped_clear[p] |=> dropped_r[p]);
   end
+
+  // events of one path at least three cycles apart never fill a pending count
+  a_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_over == '0);
+
+  a_head_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_r) < NUM_PORTS);
 
   for (genvar i = 0; i < IRQ_W; i++) begin : g_irq_checks
     a_irq_hold :

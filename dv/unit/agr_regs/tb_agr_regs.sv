@@ -12,7 +12,8 @@ module tb_agr_regs;
   localparam int RX_HALF_SLOW = 1535;
   localparam int COMMIT_LIMIT = 256;
   localparam int RX_RESET_MIN = 5;
-  localparam int EVENT_GAP = 8;
+  // events of one path at least three cycles of its clock apart
+  localparam int EVENT_GAP = 2;
 
   // ==========================================================================
   // Register map as the testbench knows it
@@ -510,6 +511,7 @@ module tb_agr_regs;
   // ==========================================================================
   logic                        tx_traffic;
   logic        [NUM_PORTS-1:0] rx_traffic;
+  logic                        rx_burst;
   logic        [NUM_PORTS-1:0] rx_counted;
   logic        [NUM_PORTS-1:0] rx_forced;
   logic        [NUM_PORTS-1:0] rx_forced_done;
@@ -520,9 +522,40 @@ module tb_agr_regs;
     return {value.errored, value.skipped, value.edited};
   endfunction
 
-  always @(negedge clk) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      tx_events[p] <= tx_traffic ? path_events_t'(3'(random32() & random32())) : '0;
+  function automatic path_events_t kind_event(input int kind);
+    path_events_t value;
+    value.edited  = (kind == 0);
+    value.skipped = (kind == 1);
+    value.errored = (kind == 2);
+    return value;
+  endfunction
+
+  // An egress path gives at most one event per frame. In a burst every kind
+  // of every port fires at once, at the shortest spacing, so that every
+  // counter meets events from both directions in the same cycles.
+  logic tx_burst;
+  logic tx_single;
+  int   tx_single_port;
+  int   tx_single_kind;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_traffic
+    int gap;
+
+    always @(negedge clk) begin
+      if (tx_single && tx_single_port == p) begin
+        tx_events[p] <= kind_event(tx_single_kind);
+      end else if (gap > 0) begin
+        gap <= gap - 1;
+        tx_events[p] <= '0;
+      end else if (tx_burst) begin
+        gap <= EVENT_GAP;
+        tx_events[p] <= '1;
+      end else if (tx_traffic && random_below(2) == 0) begin
+        gap <= EVENT_GAP + random_below(3);
+        tx_events[p] <= path_events_t'(3'b001 << random_below(3));
+      end else begin
+        tx_events[p] <= '0;
+      end
     end
   end
 
@@ -550,6 +583,9 @@ module tb_agr_regs;
       if (gap > 0) begin
         gap <= gap - 1;
         rx_events[p] <= '0;
+      end else if (rx_burst) begin
+        gap <= EVENT_GAP;
+        rx_events[p] <= '1;
       end else if (rx_forced[p] || (rx_traffic[p] && random_below(3) == 0)) begin
         gap <= EVENT_GAP;
         rx_events[p] <= path_events_t'(3'b001 << random_below(3));
@@ -568,7 +604,13 @@ module tb_agr_regs;
     end
   end
 
+  // An event reaches a counter read within NUM_PORTS + 1 core cycles, and an
+  // ingress event first needs up to five core cycles to cross.
+  localparam int COUNT_DELAY = NUM_PORTS + 1;
+  localparam int CROSS_CYCLES = 5;
+
   task automatic check_counters();
+    repeat (COUNT_DELAY + CROSS_CYCLES) @(negedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int k = 0; k < 3; k++) begin
         read_check(CNT_BASE + 12'(16 * p + 4 * k), expected_count[p][k]);
@@ -1034,6 +1076,57 @@ module tb_agr_regs;
     check_counters();
   endtask
 
+  // Every counter meets events from both directions in the same cycles, at
+  // the shortest spacing, then the bursts mix with random traffic.
+  task automatic test_counter_burst();
+    rx_counted = '1;
+    tx_burst   = 1'b1;
+    rx_burst   = 1'b1;
+    rx_cycles(300 + seed % 7);
+    tx_burst = 1'b0;
+    rx_burst = 1'b0;
+    check_counters();
+
+    tx_traffic = 1'b1;
+    rx_traffic = '1;
+    repeat (4) begin
+      rx_cycles(40 + random_below(40));
+      tx_burst = 1'b1;
+      rx_burst = 1'b1;
+      rx_cycles(20 + random_below(20));
+      tx_burst = 1'b0;
+      rx_burst = 1'b0;
+    end
+    tx_traffic = 1'b0;
+    rx_traffic = '0;
+    check_counters();
+  endtask
+
+  // A lone egress event shows in a read whose access cycle starts
+  // COUNT_DELAY edges after the event cycle, at every phase of the rotation.
+  task automatic test_counter_delay();
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [11:0] addr;
+    for (int round = 0; round < 2 * NUM_PORTS + 2; round++) begin
+      tx_single_port = random_below(NUM_PORTS);
+      tx_single_kind = random_below(3);
+      addr = CNT_BASE + 12'(16 * tx_single_port + 4 * tx_single_kind);
+      read(addr, old_value);
+      repeat (round) @(negedge clk);
+      tx_single = 1'b1;
+      do @(posedge clk); while (tx_events[tx_single_port] == '0);
+      #1;
+      tx_single = 1'b0;
+      repeat (COUNT_DELAY - 2) @(negedge clk);
+      read(addr, new_value);
+      if (new_value !== old_value + 32'd1) begin
+        fail($sformatf("counter 0x%03x read %0d, expected %0d", addr, new_value, old_value + 32'd1));
+      end
+    end
+    check_counters();
+  endtask
+
   // a counter read is pending when the core reset ends
   task automatic test_core_release();
     logic [31:0] rdata;
@@ -1090,6 +1183,11 @@ module tb_agr_regs;
     origin_nonzero = '0;
     step_pulse     = 1'b0;
     tx_traffic     = 1'b0;
+    tx_burst       = 1'b0;
+    tx_single      = 1'b0;
+    tx_single_port = 0;
+    tx_single_kind = 0;
+    rx_burst       = 1'b0;
     rx_traffic     = '0;
     rx_counted     = '0;
     rx_forced      = '0;
@@ -1116,6 +1214,8 @@ module tb_agr_regs;
     test_stopped_clock();
     test_irq_causes();
     test_counters();
+    test_counter_burst();
+    test_counter_delay();
     commit_live(3, random_shadow());
 
     $display("TEST PASSED tb_agr_regs");
