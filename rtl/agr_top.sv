@@ -91,7 +91,7 @@ module agr_top
   // step epoch in binary for the core-domain users
   epoch_t epoch;
 
-  assign epoch = {epoch_gray[1], epoch_gray[1] ^ epoch_gray[0]};
+  assign epoch = {epoch_gray[1], ^epoch_gray};
 
   // ==========================================================================
   // Register file
@@ -272,9 +272,9 @@ module agr_top
   // ==========================================================================
   // the queue is not built yet, so the captures stay open
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [EVENT_INPUTS-1:0] capture_valid;
-  tsq_time_t [EVENT_INPUTS-1:0] capture_time;
-  epoch_t    [EVENT_INPUTS-1:0] capture_epoch;
+  logic      [EVENT_INPUTS-1:0] event_capture_valid;
+  tsq_time_t [EVENT_INPUTS-1:0] event_capture_time;
+  epoch_t    [EVENT_INPUTS-1:0] event_capture_epoch;
   /* verilator lint_on UNUSEDSIGNAL */
 
   agr_event u_event (
@@ -290,9 +290,9 @@ module agr_top
       .i_event        (i_event),
       .o_pps          (o_pps),
       .o_strobe       (o_strobe),
-      .o_capture_valid(capture_valid),
-      .o_capture_time (capture_time),
-      .o_capture_epoch(capture_epoch),
+      .o_capture_valid(event_capture_valid),
+      .o_capture_time (event_capture_time),
+      .o_capture_epoch(event_capture_epoch),
       .o_pps_irq      (pps_irq),
       .o_strobe_disarm(strobe_disarm),
       .o_event_irq    (event_irq)
