@@ -1461,6 +1461,20 @@ The event registers are listed below.
      - 0
      - Pulse width in core cycles. 0 keeps o_pps low
 
+.. list-table:: STROBE_SEC fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 31:0
+     - SEC
+     - RW
+     - 0
+     - Start or next target seconds 31:0. Seconds 47:32 are not compared
+
 .. list-table:: STROBE_NSEC fields
    :header-rows: 1
 

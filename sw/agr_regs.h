@@ -205,6 +205,8 @@
 
 #define AGR_PPS_WIDTH_WIDTH_SHIFT         0u
 #define AGR_PPS_WIDTH_WIDTH_MASK          0x0000FFFFu
+#define AGR_STROBE_SEC_SEC_SHIFT          0u
+#define AGR_STROBE_SEC_SEC_MASK           0xFFFFFFFFu
 #define AGR_STROBE_NSEC_NSEC_SHIFT        0u
 #define AGR_STROBE_NSEC_NSEC_MASK         0x3FFFFFFFu
 #define AGR_STROBE_PERIOD_PERIOD_SHIFT    0u
@@ -219,6 +221,9 @@
 #define AGR_EVENT_CTRL_EVENT0_FALL_MASK   0x00000004u
 #define AGR_EVENT_CTRL_EVENT1_FALL_SHIFT  3u
 #define AGR_EVENT_CTRL_EVENT1_FALL_MASK   0x00000008u
+
+// shortest strobe period in nanoseconds; 0 gives a single pulse
+#define AGR_STROBE_PERIOD_SHORTEST        32u
 
 // ============================================================================
 // Per-port counters
