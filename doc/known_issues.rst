@@ -77,6 +77,16 @@ The targets and checks below have not been met or not yet run.
      - Met with 3 ps to spare by the synthesis tool's layout estimate, on the time-of-day update. The
        margin is thin, and by ideal clocks before repair the worst endpoint is at -177 ps. No layout has
        been run, so the slow and fast corners after routing are not known.
+   * - At most 1,500 cells and about 150 flip-flops for agr_event (make synth TOP=agr_event
+       SDC=syn/agr_event.sdc SYNTH_BLOCKS=agr_event)
+     - Cells met at 1,277. Flip-flops missed at 186, of which the event registers that software reads
+       back hold 113 bits and the capture time and epoch 34. The timing is met with a tenth of the period
+       kept spare.
+   * - At most 3,500 cells and 1,150 flip-flops for agr_regs with the four agr_rxcfg (make synth)
+     - Missed. make synth reports 3,447 and 1,000 cells and 964 and 332 flip-flops. Every flip-flop of
+       the library has an inverted output and is followed by an inverter, so the flip-flops and their
+       inverters take about 2,400 of the 4,447 cells. The shared counter adders saved about 600 cells and
+       added 38 flip-flops of pending counts and rotation.
    * - coverage and pnr make targets
      - Not present. They join once every unit runs at the top level. Gate-level simulation and the
        equivalence check of a netlist have not been run.
