@@ -630,10 +630,9 @@ to the epoch of the time of day. Each pulse rises by the rule of the output edge
 STROBE_SEC and STROBE_NSEC read the target of the next pulse, and from the second cycle after a pulse they
 hold the next target.
 
-Seconds are compared modulo 2^32 with seconds 31:0 of the time of day, and seconds 47:32 are ignored. A
-target counts as reached when its seconds lie 2^31 or more behind the time-of-day seconds modulo 2^32, or
-when they equal the time-of-day seconds of T_n + L and the nanoseconds are reached. A start more than 2^31
-seconds ahead therefore counts as missed.
+Target seconds are compared modulo 2^32 with seconds 31:0 of the time of day, and seconds 47:32 of the time
+of day are ignored. A target whose seconds are 2^31 or more ahead of the time-of-day seconds, modulo 2^32,
+counts as reached, so such a start is missed at arming.
 
 The strobe is controlled as listed below. E is the edge that ends the access phase of the write.
 
