@@ -693,8 +693,8 @@ at or near a core edge may be taken by either edge, and the bound holds for both
 E_{a+1} gives C in the new time scale together with the new epoch.
 
 Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
-carry the same time. Edges seen in the first three cycles after the core reset ends are ignored while the
-synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
+carry the same time. Edges seen in cycles 1 and 2 after the core reset, numbered as for the time-of-day
+clock, are ignored while the synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
 
 Register map
 ============
