@@ -39,10 +39,9 @@ The deviations below are part of the design and are stated in the interface spec
 Features not built
 ==================
 
-The functions below are specified but not built yet. Their registers (TSQ_STATUS, TSQ_TAG, TSQ_TIME,
-TSQ_DROPS, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD, STROBE_CTRL and EVENT_CTRL) are decoded, read as
-their reset values and ignore writes. The interrupt causes TSQ_PUSH, TSQ_DROP, STROBE_DISARM, PPS and EVENT are
-never set.
+The functions below are specified but not built yet. The queue registers (TSQ_STATUS, TSQ_TAG, TSQ_TIME and
+TSQ_DROPS) are decoded, read as their reset values and ignore writes. The interrupt causes TSQ_PUSH and
+TSQ_DROP are never set.
 
 .. list-table::
    :header-rows: 1
@@ -54,8 +53,8 @@ never set.
      - The QUEUE action bit pushes nothing. The queue registers read zero and TSQ_TAG answers as an empty
        queue. The path's timestamp output still fires for some errored frames (runts with QUEUE set), which
        the specification forbids, so it must be gated when the queue is built.
-   * - 1PPS, strobe and event capture
-     - o_pps and o_strobe are held low and i_event is ignored.
+   * - Event entries in the queue
+     - The event unit captures its inputs and sets the EVENT cause, but the captures reach no queue.
    * - Switch-fabric loop in the top-level testbench
      - The residence invariant (subtract plus add equals residence time) and the ingress accuracy target
        need the followers and are not tested.
@@ -96,6 +95,16 @@ The targets and checks below have not been met or not yet run.
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
        count. A larger TF_LOCK_BOUND is needed with slower gains.
+   * - At most 1,500 cells and about 150 flip-flops for agr_event (make synth TOP=agr_event
+       SDC=syn/agr_event.sdc SYNTH_BLOCKS=agr_event)
+     - Cells met at 1,277. Flip-flops missed at 186, of which the event registers that software reads
+       back hold 113 bits and the capture time and epoch 34. The timing is met with a tenth of the period
+       kept spare.
+   * - At most 3,500 cells and 1,150 flip-flops for agr_regs with the four agr_rxcfg (make synth)
+     - Missed. make synth reports 3,447 and 1,000 cells and 964 and 332 flip-flops. Every flip-flop of
+       the library has an inverted output and is followed by an inverter, so the flip-flops and their
+       inverters take about 2,400 of the 4,447 cells. The shared counter adders saved about 600 cells and
+       added 38 flip-flops of pending counts and rotation.
    * - coverage and pnr make targets
      - Not present. They join once every unit runs at the top level. Gate-level simulation and the
        equivalence check of a netlist have not been run.

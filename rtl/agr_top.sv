@@ -47,10 +47,10 @@ module agr_top
     output logic                  o_pslverr,
 
     // interrupt, time outputs and event inputs
-    output logic       o_irq,
-    output logic       o_pps,
-    output logic       o_strobe,
-    input  logic [1:0] i_event
+    output logic                    o_irq,
+    output logic                    o_pps,
+    output logic                    o_strobe,
+    input  logic [EVENT_INPUTS-1:0] i_event
 );
 
   // ==========================================================================
@@ -60,6 +60,7 @@ module agr_top
   logic      [         31:0] phc_rdata;
   logic                      phc_err;
   tod_t                      tod;
+  incr_t                     incr;
   corr_t                     res;
   res_gray_t                 res_gray;
   logic      [          1:0] epoch_gray;
@@ -77,6 +78,7 @@ module agr_top
       .o_reg_rdata (phc_rdata),
       .o_reg_err   (phc_err),
       .o_tod       (tod),
+      .o_incr      (incr),
       .o_res       (res),
       .o_res_gray  (res_gray),
       .o_epoch_gray(epoch_gray),
@@ -85,6 +87,11 @@ module agr_top
       .o_snap_ack  (snap_ack),
       .o_snap      (snap)
   );
+
+  // step epoch in binary for the core-domain users
+  epoch_t epoch;
+
+  assign epoch = {epoch_gray[1], ^epoch_gray};
 
   // ==========================================================================
   // Register file
@@ -294,27 +301,48 @@ module agr_top
   end
 
   // ==========================================================================
+  // 1PPS, strobe and event inputs
+  // ==========================================================================
+  // the queue is not built yet, so the captures stay open
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [EVENT_INPUTS-1:0] event_capture_valid;
+  tsq_time_t [EVENT_INPUTS-1:0] event_capture_time;
+  epoch_t    [EVENT_INPUTS-1:0] event_capture_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  agr_event u_event (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg          (event_reg),
+      .o_reg_rdata    (event_rdata),
+      .o_reg_err      (event_err),
+      .i_tod          (tod),
+      .i_incr         (incr),
+      .i_epoch        (epoch),
+      .i_step_pulse   (step_pulse),
+      .i_event        (i_event),
+      .o_pps          (o_pps),
+      .o_strobe       (o_strobe),
+      .o_capture_valid(event_capture_valid),
+      .o_capture_time (event_capture_time),
+      .o_capture_epoch(event_capture_epoch),
+      .o_pps_irq      (pps_irq),
+      .o_strobe_disarm(strobe_disarm),
+      .o_event_irq    (event_irq)
+  );
+
+  // ==========================================================================
   // Not built yet
   // ==========================================================================
-  // The queue and the event unit land later. Their outputs are held
-  // inactive and their inputs are left open.
-  assign o_pps         = 1'b0;
-  assign o_strobe      = 1'b0;
-  assign tsq_push      = 1'b0;
-  assign tsq_drop      = 1'b0;
-  assign event_rdata   = '0;
-  assign event_err     = 1'b0;
-  assign pps_irq       = 1'b0;
-  assign strobe_disarm = 1'b0;
-  assign event_irq     = 1'b0;
-
-  // the queue answers as an empty queue
-  assign tsq_rdata     = '0;
-  assign tsq_err       = tsq_reg.rd && (tsq_reg.addr == 12'h184);
+  // The queue lands later. It answers as an empty queue.
+  assign tsq_push  = 1'b0;
+  assign tsq_drop  = 1'b0;
+  assign tsq_rdata = '0;
+  assign tsq_err   = tsq_reg.rd && (tsq_reg.addr == 12'h184);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{i_event, epoch_gray, tsq_reg, event_reg};
+  assign unused_later = ^{tsq_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
