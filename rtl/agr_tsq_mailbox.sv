@@ -1,0 +1,203 @@
+// ============================================================================
+// agr_tsq_mailbox.sv: ingress queue entry crossing to the core
+// ============================================================================
+module agr_tsq_mailbox
+  import agr_pkg::*;
+(
+    // receive side
+    input  logic        i_rx_clk,
+    input  logic        i_rx_rst_n,
+    input  logic        i_ts_valid,
+    input  frame_desc_t i_ts_desc,
+    input  corr_t       i_ts_corr,
+    input  epoch_t      i_ts_epoch,
+    // core side
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    output logic        o_valid,
+    output tsq_tag_t    o_tag,
+    output corr_t       o_corr,
+    output epoch_t      o_epoch,
+    input  logic        i_take,
+    output logic        o_drop
+);
+
+  localparam int SYNC_STAGES = 2;
+  localparam int OPERAND_LSB = 8;
+  localparam int OPERAND_W = 32;
+
+  typedef struct packed {
+    logic [1:0]           msg_type;
+    logic [7:0]           domain;
+    logic [15:0]          seq_id;
+    logic [OPERAND_W-1:0] operand;
+    epoch_t               epoch;
+  } held_t;
+
+  // ==========================================================================
+  // Receive side
+  // ==========================================================================
+  logic  core_rst_n_sync;
+  logic  run;
+  logic  ready_r;
+  logic  hold_rst_n;
+  logic  ack_sync;
+  logic  busy;
+  logic  accept;
+  logic  lost;
+  logic  req_r;
+  logic  drop_r;
+  logic  ack_r;
+  held_t held_r;
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_core_rst_sync (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(i_rx_rst_n),
+      .i_d    (i_rst_n),
+      .o_q    (core_rst_n_sync)
+  );
+
+  assign run = i_rx_rst_n & core_rst_n_sync;
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_ack_sync (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(run),
+      .i_d    (ack_r),
+      .o_q    (ack_sync)
+  );
+
+  assign busy = req_r != ack_sync;
+  assign accept = i_ts_valid & run & ready_r & ~busy;
+  assign lost = i_ts_valid & run & ready_r & busy;
+
+  // Ready falls in the first cycle of a reset and the toggles clear from the
+  // second, so the core sees ready low no later than the toggles move.
+  assign hold_rst_n = run | ready_r;
+
+  always_ff @(posedge i_rx_clk) begin
+    ready_r <= run;
+  end
+
+  always_ff @(posedge i_rx_clk) begin
+    if (!hold_rst_n) begin
+      req_r  <= 1'b0;
+      drop_r <= 1'b0;
+    end else begin
+      req_r  <= req_r ^ accept;
+      drop_r <= drop_r ^ lost;
+    end
+  end
+
+  // read by the core only while the request is open
+  always_ff @(posedge i_rx_clk) begin
+    if (accept) begin
+      held_r.msg_type <= i_ts_desc.msg_type[1:0];
+      held_r.domain   <= i_ts_desc.domain;
+      held_r.seq_id   <= i_ts_desc.seq_id;
+      held_r.operand  <= i_ts_corr[OPERAND_LSB+:OPERAND_W];
+      held_r.epoch    <= i_ts_epoch;
+    end
+  end
+
+  // ==========================================================================
+  // Core side
+  // ==========================================================================
+  logic ready_sync;
+  logic req_sync;
+  logic drop_sync;
+  logic seen_low_r;
+  logic online;
+  logic drop_seen_r;
+
+  // Resets high so that only a real low from the receive side counts as
+  // the receive side having seen the core reset.
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b1)
+  ) u_ready_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (ready_r),
+      .o_q    (ready_sync)
+  );
+
+  agr_sync #(
+      .WIDTH      (2),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(2'b00)
+  ) u_req_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    ({drop_r, req_r}),
+      .o_q    ({drop_sync, req_sync})
+  );
+
+  assign online = ready_sync & seen_low_r;
+
+  // Offline, the acknowledge follows the request, so whatever was open at a
+  // reset is dropped and the next toggle starts from a common baseline.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_low_r  <= 1'b0;
+      ack_r       <= 1'b0;
+      drop_seen_r <= 1'b0;
+    end else begin
+      seen_low_r  <= seen_low_r | ~ready_sync;
+      ack_r       <= online ? ack_r ^ i_take : req_sync;
+      drop_seen_r <= drop_sync;
+    end
+  end
+
+  assign o_valid = online & (req_sync != ack_r);
+  assign o_drop  = online & (drop_sync != drop_seen_r);
+
+  always_comb begin
+    o_tag          = '0;
+    o_tag.ingress  = 1'b1;
+    o_tag.msg_type = held_r.msg_type;
+    o_tag.domain   = held_r.domain;
+    o_tag.seq_id   = held_r.seq_id;
+  end
+
+  assign o_corr  = corr_t'(held_r.operand) << OPERAND_LSB;
+  assign o_epoch = held_r.epoch;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{i_ts_desc, i_ts_corr};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_req_when_free :
+  assert property (@(posedge i_rx_clk) disable iff (!run) req_r != $past(
+      req_r
+  ) |-> $past(
+      !busy && ready_r
+  ));
+  a_held_stable :
+  assert property (@(posedge i_rx_clk) disable iff (!run) busy |=> $stable(held_r));
+  a_take_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
+  a_ack_on_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && i_take |=> ack_r != $past(
+      ack_r
+  ));
+  a_ack_only_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !i_take |=> ack_r == $past(
+      ack_r
+  ));
+`endif
+
+endmodule
