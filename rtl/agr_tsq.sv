@@ -37,4 +37,423 @@ module agr_tsq
     input  epoch_t      [EVENT_INPUTS-1:0] i_event_epoch
 );
 
+  // ==========================================================================
+  // Sizes and entry layout
+  // ==========================================================================
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int EVENT_W = $clog2(EVENT_INPUTS);
+  localparam int SOURCE_W = (PORT_W > EVENT_W) ? PORT_W : EVENT_W;
+  localparam int TAG_PORT_W = (SOURCE_W > 0) ? SOURCE_W : 1;
+  localparam int ADDR_W = (TSQ_DEPTH > 1) ? $clog2(TSQ_DEPTH) : 1;
+  localparam int COUNT_W = $clog2(TSQ_DEPTH + 1);
+  localparam int SOURCES = 2 * NUM_PORTS + EVENT_INPUTS;
+  localparam int TX_FIRST = NUM_PORTS;
+  localparam int EVENT_FIRST = 2 * NUM_PORTS;
+  localparam int DROP_SOURCES = 2 * NUM_PORTS + EVENT_INPUTS + 1;
+  localparam int DROPS_W = 32;
+
+  // ingress arithmetic on residence bits 39:8, in 2^-8 ns
+  localparam int OPERAND_LSB = 8;
+  localparam int OPERAND_W = 32;
+  localparam int SUB_NS_W = 8;
+  localparam int FINE_W = NSEC_W + SUB_NS_W;
+  localparam int SUM_W = FINE_W + 1;
+  localparam int ROUND_W = NSEC_W + 1;
+
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(TSQ_DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(TSQ_DEPTH);
+  localparam logic signed [ROUND_W-1:0] NSEC_WRAP = ROUND_W'(NSEC_PER_SEC);
+
+  localparam logic [1:0] WORD_STATUS = 2'd0;
+  localparam logic [1:0] WORD_TAG = 2'd1;
+  localparam logic [1:0] WORD_TIME = 2'd2;
+  localparam logic [1:0] WORD_DROPS = 2'd3;
+
+  // tag fields that travel from a source
+  typedef struct packed {
+    logic                  kind;
+    logic [TAG_PORT_W-1:0] port;
+    logic                  ingress;
+    logic [1:0]            msg_type;
+    logic [7:0]            domain;
+    logic [15:0]           seq_id;
+  } source_tag_t;
+
+  typedef struct packed {
+    logic        step;
+    source_tag_t tag;
+    tsq_time_t   time_word;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  // entry as offered: a time word, or the ingress operand bits 39:8
+  typedef struct packed {
+    source_tag_t          tag;
+    epoch_t               epoch;
+    logic [OPERAND_W-1:0] value;
+  } offer_t;
+
+  typedef struct packed {
+    logic [1:0]  msg_type;
+    logic [7:0]  domain;
+    logic [15:0] seq_id;
+    tsq_time_t   time_word;
+    epoch_t      epoch;
+  } tx_hold_t;
+
+  typedef struct packed {
+    tsq_time_t time_word;
+    epoch_t    epoch;
+  } event_hold_t;
+
+  // ==========================================================================
+  // Egress and event holding registers
+  // ==========================================================================
+  logic        [     SOURCES-1:0] request;
+  logic        [     SOURCES-1:0] grant;
+  logic        [   NUM_PORTS-1:0] tx_grant;
+  logic        [EVENT_INPUTS-1:0] event_grant;
+
+  logic        [   NUM_PORTS-1:0] tx_pending_r;
+  logic        [   NUM_PORTS-1:0] tx_pending_nxt;
+  logic        [   NUM_PORTS-1:0] tx_load;
+  logic        [   NUM_PORTS-1:0] tx_lost;
+  tx_hold_t    [   NUM_PORTS-1:0] tx_hold_r;
+
+  logic        [EVENT_INPUTS-1:0] event_pending_r;
+  logic        [EVENT_INPUTS-1:0] event_pending_nxt;
+  logic        [EVENT_INPUTS-1:0] event_load;
+  logic        [EVENT_INPUTS-1:0] event_lost;
+  event_hold_t [EVENT_INPUTS-1:0] event_hold_r;
+
+  assign tx_grant    = grant[TX_FIRST+:NUM_PORTS];
+  assign event_grant = grant[EVENT_FIRST+:EVENT_INPUTS];
+
+  // A new entry while the previous one still waits is dropped, and the
+  // waiting one keeps its place.
+  assign tx_load = i_tx_valid & (~tx_pending_r | tx_grant);
+  assign tx_lost = i_tx_valid & tx_pending_r & ~tx_grant;
+  assign tx_pending_nxt = tx_load | (tx_pending_r & ~tx_grant);
+
+  assign event_load = i_event_valid & (~event_pending_r | event_grant);
+  assign event_lost = i_event_valid & event_pending_r & ~event_grant;
+  assign event_pending_nxt = event_load | (event_pending_r & ~event_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_pending_r    <= '0;
+      event_pending_r <= '0;
+    end else begin
+      tx_pending_r    <= tx_pending_nxt;
+      event_pending_r <= event_pending_nxt;
+    end
+  end
+
+  // held values are read only while pending
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (tx_load[port]) begin
+        tx_hold_r[port].msg_type <= i_tx_desc[port].msg_type[1:0];
+        tx_hold_r[port].domain <= i_tx_desc[port].domain;
+        tx_hold_r[port].seq_id <= i_tx_desc[port].seq_id;
+        tx_hold_r[port].time_word.sec <= i_tx_tod[port].sec[1:0];
+        tx_hold_r[port].time_word.nsec <= i_tx_tod[port].nsec;
+        tx_hold_r[port].epoch <= i_tx_epoch[port];
+      end
+    end
+    for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
+      if (event_load[input_index]) begin
+        event_hold_r[input_index].time_word <= i_event_time[input_index];
+        event_hold_r[input_index].epoch <= i_event_epoch[input_index];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Intake arbiter
+  // ==========================================================================
+  // Fixed order: mailboxes by port, then egress by port, then events.
+  offer_t [SOURCES-1:0] offer;
+  offer_t               chosen;
+
+  assign request = {event_pending_r, tx_pending_r, i_rx_valid};
+  assign grant = request & ~(request - 1'b1);
+  assign o_rx_take = grant[NUM_PORTS-1:0];
+
+  always_comb begin
+    offer = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      offer[port].tag.port = TAG_PORT_W'(port);
+      offer[port].tag.ingress = 1'b1;
+      offer[port].tag.msg_type = i_rx_tag[port].msg_type;
+      offer[port].tag.domain = i_rx_tag[port].domain;
+      offer[port].tag.seq_id = i_rx_tag[port].seq_id;
+      offer[port].epoch = i_rx_epoch[port];
+      offer[port].value = i_rx_corr[port][OPERAND_LSB+:OPERAND_W];
+
+      offer[TX_FIRST+port].tag.port = TAG_PORT_W'(port);
+      offer[TX_FIRST+port].tag.msg_type = tx_hold_r[port].msg_type;
+      offer[TX_FIRST+port].tag.domain = tx_hold_r[port].domain;
+      offer[TX_FIRST+port].tag.seq_id = tx_hold_r[port].seq_id;
+      offer[TX_FIRST+port].epoch = tx_hold_r[port].epoch;
+      offer[TX_FIRST+port].value = tx_hold_r[port].time_word;
+    end
+    for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
+      offer[EVENT_FIRST+input_index].tag.kind = 1'b1;
+      offer[EVENT_FIRST+input_index].tag.port = TAG_PORT_W'(input_index);
+      offer[EVENT_FIRST+input_index].epoch = event_hold_r[input_index].epoch;
+      offer[EVENT_FIRST+input_index].value = event_hold_r[input_index].time_word;
+    end
+  end
+
+  always_comb begin
+    chosen = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      chosen |= offer[source] & {$bits(offer_t) {grant[source]}};
+    end
+  end
+
+  // ==========================================================================
+  // Intake pipeline
+  // ==========================================================================
+  // Stage 1 takes the time of day and the residence counter of the grant
+  // cycle. An ingress entry carries T and the signed residence since
+  // arrival, any other entry its own time word and zero.
+  logic                        s1_valid_r;
+  logic                        s1_step_r;
+  source_tag_t                 s1_tag_r;
+  logic        [          1:0] s1_sec_r;
+  logic        [   FINE_W-1:0] s1_fine_r;
+  logic        [OPERAND_W-1:0] s1_since_r;
+  tsq_time_t                   chosen_time;
+  logic        [OPERAND_W-1:0] since;
+
+  assign chosen_time = chosen.value;
+  assign since = chosen.value - i_res[OPERAND_LSB+:OPERAND_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= |grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_step_r <= chosen.epoch != i_epoch;
+    s1_tag_r  <= chosen.tag;
+    if (chosen.tag.ingress) begin
+      s1_sec_r   <= i_tod.sec[1:0];
+      s1_fine_r  <= {i_tod.nsec, i_tod.frac[FRAC_W-1-:SUB_NS_W]};
+      s1_since_r <= since;
+    end else begin
+      s1_sec_r   <= chosen_time.sec;
+      s1_fine_r  <= {chosen_time.nsec, SUB_NS_W'(0)};
+      s1_since_r <= '0;
+    end
+  end
+
+  // stage 2: T - (R - a) in 2^-8 ns
+  logic                    s2_valid_r;
+  logic                    s2_step_r;
+  source_tag_t             s2_tag_r;
+  logic        [      1:0] s2_sec_r;
+  logic signed [SUM_W-1:0] s2_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_step_r <= s1_step_r;
+    s2_tag_r <= s1_tag_r;
+    s2_sec_r <= s1_sec_r;
+    s2_sum_r <= $signed(
+        {1'b0, s1_fine_r}
+    ) + $signed(
+        {{(SUM_W - OPERAND_W) {s1_since_r[OPERAND_W-1]}}, s1_since_r}
+    );
+  end
+
+  // Stage 3 rounds half up to the nanosecond and folds the result into
+  // the second, borrowing from or carrying into the seconds bits.
+  logic signed [ROUND_W-1:0] rounded;
+  logic signed [ROUND_W-1:0] rounded_up;
+  logic signed [ROUND_W-1:0] rounded_down;
+  entry_t                    entry;
+
+  assign rounded = s2_sum_r[SUM_W-1-:ROUND_W] + ROUND_W'(s2_sum_r[SUB_NS_W-1]);
+  assign rounded_up = s2_sum_r[SUM_W-1-:ROUND_W] + NSEC_WRAP + ROUND_W'(s2_sum_r[SUB_NS_W-1]);
+  assign rounded_down = s2_sum_r[SUM_W-1-:ROUND_W] - NSEC_WRAP + ROUND_W'(s2_sum_r[SUB_NS_W-1]);
+
+  always_comb begin
+    entry.step = s2_step_r;
+    entry.tag  = s2_tag_r;
+    if (rounded < 0) begin
+      entry.time_word.sec  = s2_sec_r - 1'b1;
+      entry.time_word.nsec = rounded_up[NSEC_W-1:0];
+    end else if (rounded_down >= 0) begin
+      entry.time_word.sec  = s2_sec_r + 1'b1;
+      entry.time_word.nsec = rounded_down[NSEC_W-1:0];
+    end else begin
+      entry.time_word.sec  = s2_sec_r;
+      entry.time_word.nsec = rounded[NSEC_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Queue
+  // ==========================================================================
+  logic   [ ADDR_W-1:0] head_r;
+  logic   [ ADDR_W-1:0] head_nxt;
+  logic   [ ADDR_W-1:0] tail_r;
+  logic   [ ADDR_W-1:0] tail_nxt;
+  logic   [COUNT_W-1:0] count_r;
+  logic   [COUNT_W-1:0] count_nxt;
+  logic                 full;
+  logic                 empty;
+  logic                 push;
+  logic                 refuse;
+  logic                 tag_read;
+  logic                 pop;
+  entry_t               head;
+
+  assign full      = count_r == FULL_COUNT;
+  assign empty     = count_r == '0;
+  assign push      = s2_valid_r & ~full;
+  assign refuse    = s2_valid_r & full;
+  assign tag_read  = i_reg.rd & (i_reg.addr[3:2] == WORD_TAG);
+  assign pop       = tag_read & ~empty;
+
+  assign head_nxt  = !pop ? head_r : (head_r == LAST_ADDR) ? '0 : head_r + 1'b1;
+  assign tail_nxt  = !push ? tail_r : (tail_r == LAST_ADDR) ? '0 : tail_r + 1'b1;
+  assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      head_r  <= head_nxt;
+      tail_r  <= tail_nxt;
+      count_r <= count_nxt;
+    end
+  end
+
+  agr_ram #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (TSQ_DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (push),
+      .i_wr_addr(tail_r),
+      .i_wr_data(entry),
+      .i_rd_addr(head_r),
+      .o_rd_data(head)
+  );
+
+  // ==========================================================================
+  // Drop count
+  // ==========================================================================
+  logic [DROP_SOURCES-1:0] lost;
+  logic [     DROPS_W-1:0] drops_r;
+
+  assign lost = {refuse, event_lost, tx_lost, i_rx_drop};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_r <= '0;
+    end else begin
+      drops_r <= drops_r + DROPS_W'($countones(lost));
+    end
+  end
+
+  assign o_push = push;
+  assign o_drop = |lost;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  tsq_time_t time_r;
+  tsq_tag_t  head_tag;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_r <= '0;
+    end else if (pop) begin
+      time_r <= head.time_word;
+    end
+  end
+
+  always_comb begin
+    head_tag          = '0;
+    head_tag.step     = head.step;
+    head_tag.kind     = head.tag.kind;
+    head_tag.port     = 3'(head.tag.port);
+    head_tag.ingress  = head.tag.ingress;
+    head_tag.msg_type = head.tag.msg_type;
+    head_tag.domain   = head.tag.domain;
+    head_tag.seq_id   = head.tag.seq_id;
+  end
+
+  always_comb begin
+    unique case (i_reg.addr[3:2])
+      WORD_STATUS: o_reg_rdata = 32'(count_r);
+      WORD_TAG:    o_reg_rdata = empty ? '0 : head_tag;
+      WORD_TIME:   o_reg_rdata = time_r;
+      WORD_DROPS:  o_reg_rdata = drops_r;
+    endcase
+  end
+
+  assign o_reg_err = tag_read & empty;
+
+  // Fields that the queue fills itself or never reads. The fold reads the
+  // upper sum below its sign bit only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag, i_rx_corr, rounded_up};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking check_clock @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  logic [ADDR_W:0] fill_distance;
+
+  assign fill_distance = (tail_r >= head_r) ? (ADDR_W + 1)'(tail_r - head_r)
+                                            : (ADDR_W + 1)'(TSQ_DEPTH) + tail_r - head_r;
+
+  a_write_room :
+  assert property (push |-> count_r < FULL_COUNT);
+  a_count_bound :
+  assert property (count_r <= FULL_COUNT);
+  a_count_step :
+  assert property (##1 count_r == $past(count_r) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
+  a_count_pointers :
+  assert property (32'(fill_distance) == ((count_r == FULL_COUNT) ? 0 : 32'(count_r)));
+  a_one_grant :
+  assert property ($onehot0(grant));
+  a_take_valid :
+  assert property ((o_rx_take & ~i_rx_valid) == '0);
+  a_pop_nonempty :
+  assert property (pop |-> !empty);
+  a_err_read :
+  assert property (o_reg_err |-> tag_read && empty);
+  a_nsec_range :
+  assert property (s2_valid_r |-> entry.time_word.nsec < NSEC_PER_SEC);
+  a_pipe_order :
+  assert property (s1_valid_r |=> s2_valid_r);
+`endif
+
 endmodule
