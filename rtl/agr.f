@@ -2,6 +2,7 @@
 rtl/agr_pkg.sv
 rtl/agr_sync.sv
 rtl/agr_sync_hs.sv
+rtl/agr_ram.sv
 rtl/agr_gmii.sv
 rtl/agr_parse.sv
 rtl/agr_tscalc.sv
@@ -12,4 +13,6 @@ rtl/agr_path.sv
 rtl/agr_phc.sv
 rtl/agr_regs.sv
 rtl/agr_rxcfg.sv
+rtl/agr_tsq_mailbox.sv
+rtl/agr_tsq.sv
 rtl/agr_top.sv

@@ -102,12 +102,12 @@ module agr_top
   logic           [NUM_PORTS-1:0]      rx_locked;
   logic           [NUM_PORTS-1:0]      lock_lost;
   reg_req_t                            tsq_reg;
-  logic           [          31:0]     tsq_rdata;
+  logic           [         31:0]      tsq_rdata;
   logic                                tsq_err;
   logic                                tsq_push;
   logic                                tsq_drop;
   reg_req_t                            event_reg;
-  logic           [          31:0]     event_rdata;
+  logic           [         31:0]      event_rdata;
   logic                                event_err;
   logic                                pps_irq;
   logic                                strobe_disarm;
@@ -163,26 +163,43 @@ module agr_top
   // ==========================================================================
   // Per-port paths
   // ==========================================================================
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    gmii_word_t     tx_in;
-    gmii_word_t     tx_out;
-    gmii_word_t     rx_in;
-    gmii_word_t     rx_out;
-    path_settings_t rx_settings;
-    logic           rx_settings_valid;
-    path_events_t   rx_events;
+  epoch_t                      epoch;
+  logic        [NUM_PORTS-1:0] tsq_tx_valid;
+  frame_desc_t [NUM_PORTS-1:0] tsq_tx_desc;
+  tod_ns_t     [NUM_PORTS-1:0] tsq_tx_tod;
+  epoch_t      [NUM_PORTS-1:0] tsq_tx_epoch;
+  logic        [NUM_PORTS-1:0] tsq_rx_valid;
+  tsq_tag_t    [NUM_PORTS-1:0] tsq_rx_tag;
+  corr_t       [NUM_PORTS-1:0] tsq_rx_corr;
+  epoch_t      [NUM_PORTS-1:0] tsq_rx_epoch;
+  logic        [NUM_PORTS-1:0] tsq_rx_take;
+  logic        [NUM_PORTS-1:0] tsq_rx_drop;
 
-    // the queue is not built yet, so the timestamp outputs stay open
+  // core-domain step epoch, binary
+  assign epoch = {epoch_gray[1], ^epoch_gray};
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    gmii_word_t           tx_in;
+    gmii_word_t           tx_out;
+    gmii_word_t           rx_in;
+    gmii_word_t           rx_out;
+    path_settings_t       rx_settings;
+    logic                 rx_settings_valid;
+    path_events_t         rx_events;
+
+    logic                 rx_ts_valid;
+    frame_desc_t          rx_ts_desc;
+    corr_t                rx_ts_corr;
+    epoch_t               rx_ts_epoch;
+    logic           [1:0] rx_epoch_gray;
+    epoch_t               rx_epoch;
+
+    // The egress time operand and the ingress time of day are not queued,
+    // and the ingress path never flags an old originTimestamp.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic           tx_ts_valid;
-    frame_desc_t    tx_ts_desc;
-    tod_ns_t        tx_ts_tod;
-    corr_t          tx_ts_corr;
-    logic           rx_ts_valid;
-    frame_desc_t    rx_ts_desc;
-    tod_ns_t        rx_ts_tod;
-    corr_t          rx_ts_corr;
-    logic           rx_origin_nonzero;
+    corr_t                tx_ts_corr;
+    tod_ns_t              rx_ts_tod;
+    logic                 rx_origin_nonzero;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign tx_in.data          = i_tx_mac_data[port];
@@ -212,11 +229,15 @@ module agr_top
         .i_settings_valid(1'b1),
         .o_events        (tx_events[port]),
         .o_origin_nonzero(origin_nonzero[port]),
-        .o_ts_valid      (tx_ts_valid),
-        .o_ts_desc       (tx_ts_desc),
-        .o_ts_tod        (tx_ts_tod),
+        .o_ts_valid      (tsq_tx_valid[port]),
+        .o_ts_desc       (tsq_tx_desc[port]),
+        .o_ts_tod        (tsq_tx_tod[port]),
         .o_ts_corr       (tx_ts_corr)
     );
+
+    // The path does not yet return the epoch of its sample cycle, so the
+    // epoch at the timestamp pulse stands in for it.
+    assign tsq_tx_epoch[port] = epoch;
 
     // ingress settings and counter crossing, receive clock
     agr_rxcfg u_rxcfg (
@@ -258,35 +279,101 @@ module agr_top
         .o_ts_tod        (rx_ts_tod),
         .o_ts_corr       (rx_ts_corr)
     );
+
+    // step epoch in the receive domain
+    agr_sync #(
+        .WIDTH      (EPOCH_W),
+        .STAGES     (2),
+        .RESET_VALUE('0)
+    ) u_epoch_sync (
+        .i_clk  (i_rx_clk[port]),
+        .i_rst_n(i_rx_rst_n[port]),
+        .i_d    (epoch_gray),
+        .o_q    (rx_epoch_gray)
+    );
+
+    assign rx_epoch    = {rx_epoch_gray[1], ^rx_epoch_gray};
+    assign rx_ts_epoch = rx_epoch;
+
+    agr_tsq_mailbox u_tsq_mailbox (
+        .i_rx_clk  (i_rx_clk[port]),
+        .i_rx_rst_n(i_rx_rst_n[port]),
+        .i_ts_valid(rx_ts_valid),
+        .i_ts_desc (rx_ts_desc),
+        .i_ts_corr (rx_ts_corr),
+        .i_ts_epoch(rx_ts_epoch),
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .o_valid   (tsq_rx_valid[port]),
+        .o_tag     (tsq_rx_tag[port]),
+        .o_corr    (tsq_rx_corr[port]),
+        .o_epoch   (tsq_rx_epoch[port]),
+        .i_take    (tsq_rx_take[port]),
+        .o_drop    (tsq_rx_drop[port])
+    );
   end
+
+  // ==========================================================================
+  // Two-step queue
+  // ==========================================================================
+  // agr_event is not built yet, so its captures are held idle
+  logic      [EVENT_INPUTS-1:0] event_capture_valid;
+  tsq_time_t [EVENT_INPUTS-1:0] event_capture_time;
+  epoch_t    [EVENT_INPUTS-1:0] event_capture_epoch;
+
+  assign event_capture_valid = '0;
+  assign event_capture_time  = '0;
+  assign event_capture_epoch = '0;
+
+  agr_tsq #(
+      .NUM_PORTS(NUM_PORTS),
+      .TSQ_DEPTH(TSQ_DEPTH)
+  ) u_tsq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reg        (tsq_reg),
+      .o_reg_rdata  (tsq_rdata),
+      .o_reg_err    (tsq_err),
+      .o_push       (tsq_push),
+      .o_drop       (tsq_drop),
+      .i_tod        (tod),
+      .i_res        (res),
+      .i_epoch      (epoch),
+      .i_tx_valid   (tsq_tx_valid),
+      .i_tx_desc    (tsq_tx_desc),
+      .i_tx_tod     (tsq_tx_tod),
+      .i_tx_epoch   (tsq_tx_epoch),
+      .i_rx_valid   (tsq_rx_valid),
+      .i_rx_tag     (tsq_rx_tag),
+      .i_rx_corr    (tsq_rx_corr),
+      .i_rx_epoch   (tsq_rx_epoch),
+      .o_rx_take    (tsq_rx_take),
+      .i_rx_drop    (tsq_rx_drop),
+      .i_event_valid(event_capture_valid),
+      .i_event_time (event_capture_time),
+      .i_event_epoch(event_capture_epoch)
+  );
 
   // ==========================================================================
   // Not built yet
   // ==========================================================================
-  // The followers, the queue and the event unit land later. Their outputs
+  // The followers and the event unit land later. Their outputs
   // are held inactive and their inputs are left open.
-  assign o_pps    = 1'b0;
-  assign o_strobe = 1'b0;
-  assign snap_req = '0;
+  assign o_pps         = 1'b0;
+  assign o_strobe      = 1'b0;
+  assign snap_req      = '0;
 
   assign rx_locked     = '0;
   assign lock_lost     = '0;
-  assign tsq_push      = 1'b0;
-  assign tsq_drop      = 1'b0;
   assign event_rdata   = '0;
   assign event_err     = 1'b0;
   assign pps_irq       = 1'b0;
   assign strobe_disarm = 1'b0;
   assign event_irq     = 1'b0;
 
-  // the queue answers as an empty queue
-  assign tsq_rdata     = '0;
-  assign tsq_err       = tsq_reg.rd && (tsq_reg.addr == 12'h184);
-
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_later;
-  assign unused_later = ^{i_event, res_gray, epoch_gray, snap_ack, snap, tf_cfg, tsq_reg,
-                          event_reg};
+  assign unused_later = ^{i_event, res_gray, snap_ack, snap, tf_cfg, event_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
