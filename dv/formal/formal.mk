@@ -1,5 +1,5 @@
 # ============================================================================
-# formal.mk: formal proofs of the path
+# formal.mk: formal proofs of the path and the queue
 # ============================================================================
 
 SBY           ?= sby
@@ -7,8 +7,22 @@ FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(CURDIR)/build/formal
 FORMAL_PROOFS := path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes \
                  path_ctrl-ingress_bytes path_fields-egress path_fields-ingress \
-                 path_fields-egress_gap path_fields-ingress_gap
+                 path_fields-egress_gap path_fields-ingress_gap \
+                 tsq-prove tsq-prove_odd tsq-cover
 FORMAL_RUNS   := $(addprefix formal-,$(FORMAL_PROOFS))
+
+# kind of each proof, as set in its .sby task
+FORMAL_KIND_path_ctrl-egress        := unbounded proof (PDR)
+FORMAL_KIND_path_ctrl-ingress       := unbounded proof (PDR)
+FORMAL_KIND_path_ctrl-egress_bytes  := bounded proof, depth 30
+FORMAL_KIND_path_ctrl-ingress_bytes := bounded proof, depth 30
+FORMAL_KIND_path_fields-egress      := bounded proof, depth 30
+FORMAL_KIND_path_fields-ingress     := bounded proof, depth 30
+FORMAL_KIND_path_fields-egress_gap  := bounded proof, depth 30
+FORMAL_KIND_path_fields-ingress_gap := bounded proof, depth 30
+FORMAL_KIND_tsq-prove               := unbounded proof (k-induction), 2 ports, depth 4
+FORMAL_KIND_tsq-prove_odd           := unbounded proof (k-induction), 2 ports, depth 6
+FORMAL_KIND_tsq-cover               := cover, every statement reached within 24 cycles
 
 .PHONY: formal $(FORMAL_RUNS)
 
@@ -20,3 +34,4 @@ $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/$* \
 	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*))
+	@echo "formal-$*: PASS, $(FORMAL_KIND_$*)"
