@@ -217,49 +217,85 @@ module agr_tsq
   // ==========================================================================
   // Intake pipeline
   // ==========================================================================
-  // Stage 1 takes the time of day and the residence counter of the grant
-  // cycle. An ingress entry carries T and the signed residence since
-  // arrival, any other entry its own time word and zero.
+  // Stage 0 holds the granted entry, which keeps the arbiter off the
+  // ingress subtract.
+  logic   s0_valid_r;
+  offer_t s0_offer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s0_valid_r <= 1'b0;
+    end else begin
+      s0_valid_r <= |grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s0_offer_r <= chosen;
+  end
+
+  // Stage 1 is the intake cycle and takes the time of day, the residence
+  // counter and the epoch. An ingress entry carries T and the signed
+  // residence since arrival, any other entry its own time word and zero.
   logic                        s1_valid_r;
   logic                        s1_step_r;
   source_tag_t                 s1_tag_r;
   logic        [          1:0] s1_sec_r;
   logic        [   FINE_W-1:0] s1_fine_r;
   logic        [OPERAND_W-1:0] s1_since_r;
-  tsq_time_t                   chosen_time;
+  tsq_time_t                   offer_time;
   logic        [OPERAND_W-1:0] since;
 
-  assign chosen_time = chosen.value;
-  assign since = chosen.value - i_res[OPERAND_LSB+:OPERAND_W];
+  assign offer_time = s0_offer_r.value;
+  assign since = s0_offer_r.value - i_res[OPERAND_LSB+:OPERAND_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
     end else begin
-      s1_valid_r <= |grant;
+      s1_valid_r <= s0_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s1_step_r <= chosen.epoch != i_epoch;
-    s1_tag_r  <= chosen.tag;
-    if (chosen.tag.ingress) begin
+    s1_step_r <= s0_offer_r.epoch != i_epoch;
+    s1_tag_r  <= s0_offer_r.tag;
+    if (s0_offer_r.tag.ingress) begin
       s1_sec_r   <= i_tod.sec[1:0];
       s1_fine_r  <= {i_tod.nsec, i_tod.frac[FRAC_W-1-:SUB_NS_W]};
       s1_since_r <= since;
     end else begin
-      s1_sec_r   <= chosen_time.sec;
-      s1_fine_r  <= {chosen_time.nsec, SUB_NS_W'(0)};
+      s1_sec_r   <= offer_time.sec;
+      s1_fine_r  <= {offer_time.nsec, SUB_NS_W'(0)};
       s1_since_r <= '0;
     end
   end
 
-  // stage 2: T - (R - a) in 2^-8 ns
-  logic                    s2_valid_r;
-  logic                    s2_step_r;
-  source_tag_t             s2_tag_r;
-  logic        [      1:0] s2_sec_r;
-  logic signed [SUM_W-1:0] s2_sum_r;
+  // Stage 2 forms T - (R - a) in 2^-8 ns. The bits above the operand take
+  // the carry and the sign by selection, so only the low add ripples.
+  localparam int HIGH_W = SUM_W - OPERAND_W;
+
+  logic                      s2_valid_r;
+  logic                      s2_step_r;
+  source_tag_t               s2_tag_r;
+  logic        [        1:0] s2_sec_r;
+  logic signed [  SUM_W-1:0] s2_sum_r;
+  logic        [OPERAND_W:0] low_sum;
+  logic        [ HIGH_W-1:0] fine_high;
+  logic        [ HIGH_W-1:0] high_sum;
+
+  assign low_sum   = {1'b0, s1_fine_r[OPERAND_W-1:0]} + {1'b0, s1_since_r};
+  assign fine_high = HIGH_W'(s1_fine_r[FINE_W-1:OPERAND_W]);
+
+  always_comb begin
+    unique case ({
+      low_sum[OPERAND_W], s1_since_r[OPERAND_W-1]
+    })
+      2'b10:   high_sum = fine_high + 1'b1;
+      2'b01:   high_sum = fine_high - 1'b1;
+      default: high_sum = fine_high;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,13 +307,9 @@ module agr_tsq
 
   always_ff @(posedge i_clk) begin
     s2_step_r <= s1_step_r;
-    s2_tag_r <= s1_tag_r;
-    s2_sec_r <= s1_sec_r;
-    s2_sum_r <= $signed(
-        {1'b0, s1_fine_r}
-    ) + $signed(
-        {{(SUM_W - OPERAND_W) {s1_since_r[OPERAND_W-1]}}, s1_since_r}
-    );
+    s2_tag_r  <= s1_tag_r;
+    s2_sec_r  <= s1_sec_r;
+    s2_sum_r  <= {high_sum, low_sum[OPERAND_W-1:0]};
   end
 
   // Stage 3 rounds half up to the nanosecond and folds the result into
@@ -453,7 +485,7 @@ module agr_tsq
   a_nsec_range :
   assert property (s2_valid_r |-> entry.time_word.nsec < NSEC_PER_SEC);
   a_pipe_order :
-  assert property (s1_valid_r |=> s2_valid_r);
+  assert property (s0_valid_r |=> s1_valid_r ##1 s2_valid_r);
 `endif
 
 endmodule

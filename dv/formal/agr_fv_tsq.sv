@@ -20,6 +20,7 @@ module agr_fv_tsq #(
     // intake state
     input logic [   NUM_PORTS-1:0] i_tx_pending,
     input logic [EVENT_INPUTS-1:0] i_event_pending,
+    input logic                    i_s0_valid,
     input logic                    i_s1_valid,
     input logic                    i_s2_valid,
     // queue
@@ -28,7 +29,7 @@ module agr_fv_tsq #(
     input logic                    i_tag_read,
     input logic [     ENTRY_W-1:0] i_write_data,
     input logic [     ENTRY_W-1:0] i_head,
-    input logic [     ENTRY_W-1:0] i_words     [TSQ_DEPTH],
+    input logic [     ENTRY_W-1:0] i_words        [TSQ_DEPTH],
     input logic [      ADDR_W-1:0] i_head_addr,
     input logic [      ADDR_W-1:0] i_tail_addr,
     input logic [     COUNT_W-1:0] i_count,
@@ -52,7 +53,9 @@ module agr_fv_tsq #(
   logic               conserved;
 
   assign offers = TALLY_W'($countones({i_tx_valid, i_event_valid, i_rx_take, i_rx_drop}));
-  assign in_flight = TALLY_W'($countones({i_tx_pending, i_event_pending, i_s1_valid, i_s2_valid}));
+  assign in_flight = TALLY_W'($countones(
+      {i_tx_pending, i_event_pending, i_s0_valid, i_s1_valid, i_s2_valid}
+  ));
   assign conserved = offered_r == pushed_r + i_drops[TALLY_W-1:0] + in_flight;
 
   always_ff @(posedge i_clk) begin
@@ -134,13 +137,13 @@ module agr_fv_tsq #(
   // ==========================================================================
   // Properties
   // ==========================================================================
-  logic             past_valid_r;
-  logic             past_push_r;
-  logic             past_pop_r;
+  logic               past_valid_r;
+  logic               past_push_r;
+  logic               past_pop_r;
   logic [COUNT_W-1:0] past_count_r;
-  logic             count_ok;
-  logic             time_ok;
-  logic             empty_read_ok;
+  logic               count_ok;
+  logic               time_ok;
+  logic               empty_read_ok;
 
   always_ff @(posedge i_clk) begin
     past_valid_r <= i_rst_n;
@@ -194,9 +197,7 @@ module agr_fv_tsq #(
 `ifndef SYNTHESIS
   default clocking check_clock @(posedge i_clk);
   endclocking
-  default disable iff (!i_rst_n);
-
-  a_write_room :
+  default disable iff (!i_rst_n); a_write_room :
   assert property (i_push |-> i_count < FULL_COUNT);
   a_count_bound :
   assert property (i_count <= FULL_COUNT);
@@ -240,6 +241,7 @@ bind agr_tsq agr_fv_tsq #(
     .i_rx_drop      (i_rx_drop),
     .i_tx_pending   (tx_pending_r),
     .i_event_pending(event_pending_r),
+    .i_s0_valid     (s0_valid_r),
     .i_s1_valid     (s1_valid_r),
     .i_s2_valid     (s2_valid_r),
     .i_push         (push),
