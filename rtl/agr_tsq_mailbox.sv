@@ -39,6 +39,7 @@ module agr_tsq_mailbox
   // ==========================================================================
   logic  core_rst_n_sync;
   logic  run;
+  logic  run_r;
   logic  ready_r;
   logic  hold_rst_n;
   logic  ack_sync;
@@ -79,11 +80,14 @@ module agr_tsq_mailbox
   assign lost = i_ts_valid & run & ready_r & busy;
 
   // Ready falls in the first cycle of a reset and the toggles clear from the
-  // second, so the core sees ready low no later than the toggles move.
+  // second, so the core sees ready low no later than the toggles move. After
+  // a reset, ready rises only once the acknowledge synchronizer holds a real
+  // sample.
   assign hold_rst_n = run | ready_r;
 
   always_ff @(posedge i_rx_clk) begin
-    ready_r <= run;
+    run_r   <= run;
+    ready_r <= run & run_r;
   end
 
   always_ff @(posedge i_rx_clk) begin
@@ -180,24 +184,34 @@ module agr_tsq_mailbox
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
+  logic rx_past_r;
+  logic req_past_r;
+  logic free_past_r;
+  logic ack_past_r;
+
+  always_ff @(posedge i_rx_clk) begin
+    rx_past_r   <= run;
+    req_past_r  <= req_r;
+    free_past_r <= ready_r & ~busy;
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_past_r <= ack_r;
+  end
+
+  // receive side: a request toggles only on a free mailbox
   a_req_when_free :
-  assert property (@(posedge i_rx_clk) disable iff (!run) req_r != $past(
-      req_r
-  ) |-> $past(
-      !busy && ready_r
-  ));
+  assert property (@(posedge i_rx_clk) disable iff (!run) rx_past_r && req_r != req_past_r |-> free_past_r);
   a_held_stable :
   assert property (@(posedge i_rx_clk) disable iff (!run) busy |=> $stable(held_r));
+
+  // core side: one acknowledge per take, and a take only of an open request
   a_take_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
   a_ack_on_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && i_take |=> ack_r != $past(
-      ack_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && i_take |=> ack_r != ack_past_r);
   a_ack_only_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !i_take |=> ack_r == $past(
-      ack_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !i_take |=> ack_r == ack_past_r);
 `endif
 
 endmodule
