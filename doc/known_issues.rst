@@ -32,9 +32,9 @@ Features not built
 ==================
 
 The functions below are specified but not built yet. Their registers (TF_GAIN, TF_LOCK_BOUND,
-TF_LOCK_COUNT, TSQ_STATUS, TSQ_TAG, TSQ_TIME, TSQ_DROPS, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD,
-STROBE_CTRL and EVENT_CTRL) are decoded, read as their reset values and ignore writes. The interrupt causes
-TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
+TF_LOCK_COUNT, PPS_WIDTH, STROBE_SEC, STROBE_NSEC, STROBE_PERIOD, STROBE_CTRL and EVENT_CTRL) are decoded,
+read as their reset values and ignore writes. The interrupt causes STROBE_DISARM, LOCK_LOST, PPS and EVENT
+are never set.
 
 .. list-table::
    :header-rows: 1
@@ -46,10 +46,12 @@ TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
      - The ingress time is always invalid, so every ingress candidate whose action subtracts, adds or
        queues is counted as errored, and one that subtracts or adds leaves with the error character.
        RX_LOCKED reads zero.
-   * - Two-step timestamp queue
-     - The QUEUE action bit pushes nothing. The queue registers read zero and TSQ_TAG answers as an empty
-       queue. The path's timestamp output still fires for some errored frames (runts with QUEUE set), which
-       the specification forbids, so it must be gated when the queue is built.
+   * - Queue inputs from the paths and agr_event
+     - The paths do not yet return the epoch of the sample cycle, so the queue takes the step epoch at the
+       timestamp pulse, and STEP misses a load or step between the sample cycle and the pulse. The event
+       captures are held idle in agr_top. Ingress entries need the followers, so none is queued yet. The
+       path's timestamp output still fires for some errored frames (runts with QUEUE set), which the
+       specification forbids.
    * - 1PPS, strobe and event capture
      - o_pps and o_strobe are held low and i_event is ignored.
    * - Switch-fabric loop in the top-level testbench
@@ -68,15 +70,29 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 71,876 cells. The eight paths take 63,260, mostly the FCS matrices and
-       the correction and checksum adders.
+     - Missed. make synth reports 82,787 cells. The eight paths take 63,773, mostly the FCS matrices and
+       the correction and checksum adders, and the queue with its mailboxes 10,234.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - make synth reports 8,724 without the followers, the queue and the event unit, whose allocations
-       add 2,650, so the target is expected to be missed. Each path holds about 430 flip-flops besides its
-       delay line, against an allocation of 320.
+     - Missed. make synth reports 11,847 without the followers and the event unit. The queue holds 2,577
+       (2,016 of them storage) and the four mailboxes 304. Each path holds about 430 flip-flops besides
+       its delay line, against an allocation of 320.
+   * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
+     - Missed. The block reports 9,502 cells and 2,645 flip-flops. The storage wrapper alone, built as
+       flip-flops at 32 entries of 63 bits, takes 7,137 cells, because every stored bit needs a hold
+       multiplexer and an output inverter besides its flip-flop. Only a latch array or a register-file
+       macro behind agr_ram can reach the target. The rest of the block holds 629 flip-flops: the egress
+       and event holding registers (310), the intake pipeline (240), the drop count and TSQ_TIME (64) and
+       the pointers.
+   * - Four ports at line rate lose no ingress entry (section 12.4 of the specification)
+     - Met with less than one cycle to spare in the worst case. A mailbox is free again within 7 core
+       cycles and 2 receive cycles plus up to 3 cycles of arbiter wait, against 10 cycles between 64-byte
+       frames at the shortest spacing. Both synchronizers at their slow resolution, all four mailboxes
+       requesting in one cycle and a receive clock faster than the core clock together can drop one entry,
+       which is then counted. The mailbox is simulated in its own build folder only, with ideal
+       synchronizers, and has no proof.
    * - 2.56 ns on every clock (make synth)
-     - Met with 3 ps to spare by the synthesis tool's layout estimate, on the time-of-day update. The
-       margin is thin, and by ideal clocks before repair the worst endpoint is at -177 ps. No layout has
+     - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
+       thin, and by ideal clocks before repair the worst endpoint is at -169 ps. No layout has
        been run, so the slow and fast corners after routing are not known.
    * - coverage and pnr make targets
      - Not present. They join once every unit runs at the top level. Gate-level simulation and the
@@ -84,8 +100,10 @@ The targets and checks below have not been met or not yet run.
    * - make formal (outside CI)
      - The control characters and the fixed latency of agr_path are proved unbounded in both directions
        at MAX_VLAN 0. The bytes outside the declared fields are proved only to depth 30 (about 23 words),
-       only for frames that end with a terminate, and not at MAX_VLAN 1 or 2. The queue proof waits for
-       the queue.
+       only for frames that end with a terminate, and not at MAX_VLAN 1 or 2. The queue proof covers
+       agr_tsq alone at two ports and depths 4 and 6, with the write data of the pipeline left as the
+       design computes it but not checked against the sources. The ingress time arithmetic, the tag fields
+       and the mailbox crossing have no proof.
    * - Mutants M023, M027 and M029 (reset values in agr_csum and agr_edit)
      - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
        after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.

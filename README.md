@@ -78,18 +78,18 @@ tools/README.rst says which tool runs each step.
 ## Measured results
 
 The figures below are for the default build (four ports, two VLAN tags, 32-entry queue) at the ASAP7 slow
-corner with a 2.56 ns clock. The followers, the queue and the event unit are not built, so the area
-figures leave them out.
+corner with a 2.56 ns clock. The followers and the event unit are not built, so the area figures leave
+them out.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Added latency | 6 cycles for every word of every test | exactly 6 | test |
 | Line rate | 64-byte frames at minimum gap on four ports, both directions, every frame checked | line rate | test (top.line_rate) |
-| Cells | 71,876 | at most 60,000 | synth |
-| Flip-flops | 8,724 | at most 10,000 | synth |
-| Clock | met with 3 ps to spare by the layout estimate | 2.56 ns | synth |
+| Cells | 82,787 | at most 60,000 | synth |
+| Flip-flops | 11,847 | at most 10,000 | synth |
+| Clock | met with 9 ps to spare by the layout estimate | 2.56 ns | synth |
 | One egress path | 8,836 cells, 940 flip-flops (432 in the delay line) | | synth-path |
+| Queue alone | 9,502 cells, 2,645 flip-flops (2,016 in storage), 278 ps to spare by ideal clocks | at most 5,000 cells | synth TOP=agr_tsq SDC=syn/agr_tsq.sdc |
 | Planted faults | 25 caught by their test, 3 accepted by a proof bounded to 12 cycles, 2 waived | 30 | mutants |
 
-The cell target is missed and the flip-flop target is expected to be missed once the remaining units are
-built. doc/known_issues.rst gives the details.
+The cell, flip-flop and queue cell targets are missed. doc/known_issues.rst gives the details.
