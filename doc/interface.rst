@@ -742,8 +742,9 @@ The ports of agr_tsq are listed below. Every port is in the core domain.
    * - i_rx_valid, i_rx_tag, i_rx_corr, i_rx_epoch
      - in
      - 1, tsq_tag_t, corr_t, epoch_t per port
-     - Core side of each mailbox. The entry is valid while i_rx_valid is high, and only TYPE, DOMAIN,
-       SEQ_ID and bits 39:8 of i_rx_corr are read
+     - Core side of each mailbox. The entry is offered while i_rx_valid is high, and only TYPE, DOMAIN,
+       SEQ_ID and bits 39:8 of i_rx_corr are read. The mailbox lowers i_rx_valid in the cycle after
+       o_rx_take, and a level that stays high offers the next entry
    * - o_rx_take
      - out
      - 1 per port
