@@ -669,7 +669,7 @@ The receive side of the mailbox captures the entry in the cycle of o_ts_valid: t
 o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
 two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
 side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
-free within 7 core cycles and 2 receive cycles after the capture edge, plus the arbiter wait.
+free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
 
 An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
 the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,

@@ -84,12 +84,12 @@ The targets and checks below have not been met or not yet run.
        and event holding registers (310), the intake pipeline (240), the drop count and TSQ_TIME (64) and
        the pointers.
    * - Four ports at line rate lose no ingress entry (section 12.4 of the specification)
-     - Met with less than one cycle to spare in the worst case. A mailbox is free again within 7 core
-       cycles and 2 receive cycles plus up to 3 cycles of arbiter wait, against 10 cycles between 64-byte
-       frames at the shortest spacing. Both synchronizers at their slow resolution, all four mailboxes
-       requesting in one cycle and a receive clock faster than the core clock together can drop one entry,
-       which is then counted. The mailbox is simulated in its own build folder only, with ideal
-       synchronizers, and has no proof.
+     - Not met in the worst case. A mailbox is free again within 4 core cycles and 3 receive cycles after
+       its capture, plus the arbiter wait of up to 3 cycles, while 64-byte frames at the shortest spacing
+       give 9 cycles until the next capture. When all four mailboxes request in one cycle, port 3 waits 3
+       cycles, and if both of its synchronizers then resolve a cycle late, its next entry is dropped and
+       counted. Without that late resolution the mailbox is free after 7 cycles. The mailbox has no proof,
+       and it was simulated only with ideal synchronizers, outside the test suite.
    * - 2.56 ns on every clock (make synth)
      - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
        thin, and by ideal clocks before repair the worst endpoint is at -169 ps. No layout has
