@@ -88,7 +88,7 @@ The targets and checks below have not been met or not yet run.
        its capture, plus the arbiter wait of up to 3 cycles, while 64-byte frames at the shortest spacing
        give 9 cycles until the next capture. When all four mailboxes request in one cycle, port 3 waits 3
        cycles, and if both of its synchronizers then resolve a cycle late, its next entry is dropped and
-       counted. Without that late resolution the mailbox is free after 7 cycles. The mailbox has no proof,
+       counted. Without that late resolution it is free within 8 cycles. The mailbox has no proof,
        and it was simulated only with ideal synchronizers, outside the test suite.
    * - 2.56 ns on every clock (make synth)
      - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
