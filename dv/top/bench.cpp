@@ -79,6 +79,11 @@ bool start_lane(const Word& word, bool* lane4) {
 
 }  // namespace
 
+std::map<std::string, NamedTest>& extra_tests() {
+  static std::map<std::string, NamedTest> tests;
+  return tests;
+}
+
 // ----------------------------------------------------------------------------
 // Frame files
 // ----------------------------------------------------------------------------
@@ -505,6 +510,8 @@ void Bench::pre_edge_core() {
     last_read_value_.assign(NUM_PORTS * 3, 0);
     if (epochs_.empty()) epochs_.emplace_back();
   }
+
+  for (const auto& monitor : core_monitors) monitor();
 }
 
 void Bench::post_edge_core() {
@@ -566,6 +573,17 @@ void Bench::post_edge_rx(int port) {
   state.cycle++;
   drive_path(state);
 }
+
+// ----------------------------------------------------------------------------
+// Time outputs, event inputs and interrupt
+// ----------------------------------------------------------------------------
+void Bench::set_event(int input, bool level) { put_bits(top_->i_event, input, 1, level ? 1 : 0); }
+
+bool Bench::pps_out() const { return top_->o_pps != 0; }
+
+bool Bench::strobe_out() const { return top_->o_strobe != 0; }
+
+bool Bench::irq_out() const { return top_->o_irq != 0; }
 
 // ----------------------------------------------------------------------------
 // APB driver

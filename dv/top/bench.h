@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -17,6 +18,9 @@
 #endif
 #ifndef AGR_MAX_VLAN
 #define AGR_MAX_VLAN 2
+#endif
+#ifndef AGR_TSQ_DEPTH
+#define AGR_TSQ_DEPTH 32
 #endif
 
 class Vagr_top;
@@ -31,6 +35,7 @@ using agr_model::Word;
 constexpr int NUM_PORTS = AGR_NUM_PORTS;
 constexpr int NUM_PATHS = 2 * NUM_PORTS;
 constexpr int MAX_VLAN = AGR_MAX_VLAN;
+constexpr int TSQ_DEPTH = AGR_TSQ_DEPTH;
 constexpr int LATENCY = 6;
 constexpr uint64_t CORE_PERIOD_FS = 2560000;
 
@@ -69,6 +74,14 @@ constexpr uint32_t ID_VALUE = 0x41475231;
 constexpr uint32_t PHC_CAPTURE = 1, PHC_LOAD = 2, PHC_STEP = 4, PHC_SLEW = 8;
 constexpr uint32_t IRQ_COMMIT_DROP = 1u << 0, IRQ_ORIGIN_NONZERO = 1u << 1,
                    IRQ_STEP_DONE = 1u << 2;
+
+// queue and event registers, interrupt causes of the queue and the event unit
+constexpr uint32_t REG_TSQ_STATUS = 0x180, REG_TSQ_TAG = 0x184, REG_TSQ_TIME = 0x188,
+                   REG_TSQ_DROPS = 0x18C;
+constexpr uint32_t REG_PPS_WIDTH = 0x1C0, REG_STROBE_SEC = 0x1C4, REG_STROBE_NSEC = 0x1C8,
+                   REG_STROBE_PERIOD = 0x1CC, REG_STROBE_CTRL = 0x1D0, REG_EVENT_CTRL = 0x1D4;
+constexpr uint32_t IRQ_TSQ_PUSH = 1u << 3, IRQ_TSQ_DROP = 1u << 4, IRQ_STROBE_DISARM = 1u << 5,
+                   IRQ_LOCK_LOST = 1u << 6, IRQ_PPS = 1u << 7, IRQ_EVENT = 1u << 8;
 
 inline uint32_t counter_reg(int port, int kind) { return REG_CNT_BASE + 16 * port + 4 * kind; }
 
@@ -225,6 +238,18 @@ class Bench {
   bool random_hints = false;
   uint32_t hint_of(const PathState& path, uint64_t cycle, bool lane4) const;
 
+  // queue, event and interrupt monitors
+  std::vector<std::function<void()>> core_monitors;  // end of each pre-edge step of the core clock
+  std::vector<std::function<void()>> final_checks;   // run by finish() after the path checks
+  const std::vector<CoreEpoch>& epochs() const { return epochs_; }
+  agr_model::Sample frame_sample(const PathState& path, const Segment& segment, size_t index) {
+    return sample(path, segment, index);
+  }
+  void set_event(int input, bool level);
+  bool pps_out() const;
+  bool strobe_out() const;
+  bool irq_out() const;
+
  private:
   struct Clock {
     uint64_t period_fs;
@@ -320,5 +345,20 @@ std::string hex_word(const Word& word);
 uint32_t pack_actions(const agr_model::Action actions[4]);
 Settings make_settings(uint32_t latency, int32_t asym, int op, bool asym_bit = false,
                        bool queue = false);
+
+// ----------------------------------------------------------------------------
+// Tests of other files
+// ----------------------------------------------------------------------------
+struct NamedTest {
+  std::function<void(Bench&)> body;
+  uint32_t seed;
+};
+std::map<std::string, NamedTest>& extra_tests();
+
+struct RegisterTest {
+  RegisterTest(const std::string& name, std::function<void(Bench&)> body, uint32_t seed = 1) {
+    extra_tests()[name] = NamedTest{std::move(body), seed};
+  }
+};
 
 }  // namespace bench

@@ -633,6 +633,7 @@ int Bench::finish() {
   run_core(20);
   for (PathState& state : paths_) check_path(state);
   check_counters();
+  for (const auto& check : final_checks) check();
   run_tshark();
   if (failures_.empty()) {
     std::printf("TEST PASSED %s\n", test_name.c_str());

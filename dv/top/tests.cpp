@@ -761,15 +761,25 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[k], "+seed=", 6) == 0) seed = std::strtol(argv[k] + 6, nullptr, 10);
     if (std::strcmp(argv[k], "+list") == 0) {
       for (const auto& entry : registry()) std::printf("%s\n", entry.first.c_str());
+      for (const auto& entry : extra_tests()) std::printf("%s\n", entry.first.c_str());
       return 0;
     }
   }
+  std::function<void(Bench&)> body;
+  uint32_t default_seed = 1;
   const auto found = registry().find(name);
-  if (found == registry().end()) {
+  const auto extra = extra_tests().find(name);
+  if (found != registry().end()) {
+    body = found->second.body;
+    default_seed = found->second.seed;
+  } else if (extra != extra_tests().end()) {
+    body = extra->second.body;
+    default_seed = extra->second.seed;
+  } else {
     std::fprintf(stderr, "FAIL: unknown test '%s' (+list shows the names)\n", name.c_str());
     return 1;
   }
-  Bench bench(name, seed >= 0 ? static_cast<uint32_t>(seed) : found->second.seed, argc, argv);
-  found->second.body(bench);
+  Bench bench(name, seed >= 0 ? static_cast<uint32_t>(seed) : default_seed, argc, argv);
+  body(bench);
   return bench.finish();
 }

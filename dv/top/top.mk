@@ -10,13 +10,21 @@ TOP_RTL_LIST ?= $(RTL_LIST)
 TOP_PYTHON   ?= /usr/bin/python3
 TOP_SEED     ?=
 
+# queue, event unit, counter and interrupt tests (tests_queue.cpp)
+TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_race
+
+# tests that run on the TSQ_DEPTH = 8 and 64 builds
+TOP_TSQ8_TESTS  := tsq_depth8
+TOP_TSQ64_TESTS := tsq_depth64
+
 TOP_TESTS := apb_basic egress_l2_add egress_l2_insert egress_udp4_add \
              egress_udp4_insert egress_udp4_origin ipv4_options udp_checksums \
              bad_fcs non_ptp general_messages runts displaced control_chars start_lanes \
              line_rate ingress_actions second_rollover phc_step reset_core \
              reset_rx0 reset_rx1 reset_rx2 reset_rx3 random_1 random_2 random_3 \
              egress_vlan_add egress_vlan_insert egress_udp6_add egress_udp6_insert \
-             ingress_tagged vlan0_tags
+             ingress_tagged vlan0_tags \
+             $(TOP_QUEUE_TESTS) $(TOP_TSQ8_TESTS) $(TOP_TSQ64_TESTS)
 
 # tests that run on the MAX_VLAN = 0 build
 TOP_VLAN0_TESTS := vlan0_tags
@@ -38,6 +46,8 @@ TOP_COMMON  := --cc --exe --build -j $(or $(NPROC),2) --assert -Wno-fatal -O2 \
                $(abspath $(TOP_SOURCES))
 TOP_OPTIONS := $(TOP_COMMON) -CFLAGS "$(TOP_CFLAGS)"
 TOP_VLAN0   := $(TOP_COMMON) -GMAX_VLAN=0 -CFLAGS "$(TOP_CFLAGS) -DAGR_MAX_VLAN=0"
+TOP_TSQ8    := $(TOP_COMMON) -GTSQ_DEPTH=8 -CFLAGS "$(TOP_CFLAGS) -DAGR_TSQ_DEPTH=8"
+TOP_TSQ64   := $(TOP_COMMON) -GTSQ_DEPTH=64 -CFLAGS "$(TOP_CFLAGS) -DAGR_TSQ_DEPTH=64"
 
 # ----------------------------------------------------------------------------
 # Random start state
@@ -52,7 +62,7 @@ TOP_SIM_X_RUN   := $(subst {seed},$(TOP_RANDOM_SEED),$(VERILATE_RANDOM_RUN))
 
 # the builds follow a change of options, not only of sources
 TOP_FLAGS := $(VERILATE) $(TOP_SIM_X) | $(VERILATOR) $(TOP_X_OPTIONS) $(TOP_COVERAGE) \
-             | $(TOP_OPTIONS) | $(TOP_VLAN0)
+             | $(TOP_OPTIONS) | $(TOP_VLAN0) | $(TOP_TSQ8) | $(TOP_TSQ64)
 TOP_STAMP := $(TOP_BUILD)/flags.txt
 
 $(TOP_STAMP): top-force
@@ -100,7 +110,17 @@ $(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) 
 	  > $(TOP_BUILD)/verilator-vlan0.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/verilator-vlan0.log; exit 1; }
 
-.PHONY: top-build top-build-verilator top-build-vlan0 top-build-verilator-vlan0 top-tests \
+# the TSQ_DEPTH = 8 and 64 builds, for the tests in TOP_TSQ8_TESTS and TOP_TSQ64_TESTS
+$(TOP_BUILD)/sim-tsq8/Vagr_top $(TOP_BUILD)/sim-tsq64/Vagr_top: $(TOP_BUILD)/sim-%/Vagr_top: \
+    $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) $(TOP_STAMP)
+	@mkdir -p $(TOP_BUILD)/sim-$*
+	$(VERILATE) $(TOP_$(call top_upper,$*)) $(TOP_SIM_X) --Mdir $(TOP_BUILD)/sim-$* \
+	  > $(TOP_BUILD)/sim-$*.log 2>&1 || { tail -n 40 $(TOP_BUILD)/sim-$*.log; exit 1; }
+
+top_upper = $(subst tsq,TSQ,$(1))
+
+.PHONY: top-build top-build-verilator top-build-vlan0 top-build-verilator-vlan0 top-build-tsq8 \
+        top-build-tsq64 top-tests \
         top-tests-verilator
 
 top-build: $(TOP_BUILD)/sim/Vagr_top $(TOP_CASES)/.done
@@ -110,6 +130,10 @@ top-build-verilator: $(TOP_BUILD)/verilator/Vagr_top $(TOP_CASES)/.done
 top-build-vlan0: $(TOP_BUILD)/sim-vlan0/Vagr_top $(TOP_CASES)/.done
 
 top-build-verilator-vlan0: $(TOP_BUILD)/verilator-vlan0/Vagr_top $(TOP_CASES)/.done
+
+top-build-tsq8: $(TOP_BUILD)/sim-tsq8/Vagr_top $(TOP_CASES)/.done
+
+top-build-tsq64: $(TOP_BUILD)/sim-tsq64/Vagr_top $(TOP_CASES)/.done
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -127,6 +151,12 @@ $(addprefix top-test-,$(TOP_VLAN0_TESTS)): top-test-%: top-build-vlan0
 
 $(addprefix top-verilator-,$(TOP_VLAN0_TESTS)): top-verilator-%: top-build-verilator-vlan0
 	$(TOP_RUN) $(TOP_BUILD)/verilator-vlan0/Vagr_top +test=$* $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-test-,$(TOP_TSQ8_TESTS)): top-test-%: top-build-tsq8
+	$(TOP_RUN) $(TOP_BUILD)/sim-tsq8/Vagr_top +test=$* $(TOP_SIM_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-test-,$(TOP_TSQ64_TESTS)): top-test-%: top-build-tsq64
+	$(TOP_RUN) $(TOP_BUILD)/sim-tsq64/Vagr_top +test=$* $(TOP_SIM_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 top-tests: $(addprefix top-test-,$(TOP_TESTS))
 

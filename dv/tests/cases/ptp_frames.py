@@ -379,6 +379,29 @@ def set_bad_fcs():
     return frames
 
 
+def set_tsq_events():
+    """Minimum-size L2 event frames with their own domainNumber and sequenceId."""
+    frames = []
+    for index in range(16):
+        msg_type = EVENT_TYPES[index % 4]
+        message = ptp_message(msg_type, seq_id=0x1000 + 0x111 * index, domain=(37 * index) & 0xFF,
+                              two_step=index % 3 == 0, correction=index << 18)
+        frames.append((f"tsq_l2_{TYPE_NAMES[msg_type]}", with_fcs(l2_frame(message))))
+    return frames
+
+
+def set_tsq_udp6():
+    """UDP/IPv6 event messages of every type without a trailer."""
+    frames = []
+    for msg_type in EVENT_TYPES:
+        for extra, hop in ((0, 0), (1, 8)):
+            message = ptp_message(msg_type, seq_id=0x2000 + len(frames), domain=0x80 + len(frames),
+                                  two_step=True, correction=0x0000_0012_3400_0000)
+            name = f"tsq_udp6_x{extra}_{TYPE_NAMES[msg_type]}"
+            frames.append((name, with_fcs(udp6_frame(message, extra, hop))))
+    return frames
+
+
 SETS = {
     "l2_events": set_l2_events,
     "udp4_events": set_udp4_events,
@@ -393,6 +416,8 @@ SETS = {
     "short_runts": set_short_runts,
     "vlan_events": set_vlan_events,
     "udp6_events": set_udp6_events,
+    "tsq_events": set_tsq_events,
+    "tsq_udp6": set_tsq_udp6,
 }
 
 

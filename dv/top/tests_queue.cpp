@@ -1,0 +1,768 @@
+// ============================================================================
+// tests_queue.cpp: queue, event unit, counter and interrupt tests
+// ============================================================================
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+
+#include "bench.h"
+#include "tsq_model.h"
+
+using namespace bench;
+using agr_model::Timeline;
+using agr_model::TsqTag;
+using agr_model::Units;
+
+namespace {
+
+constexpr int PASS = 0, SUB = 1, ADD = 2, INSERT = 3;
+
+// ----------------------------------------------------------------------------
+// Bounds
+// ----------------------------------------------------------------------------
+// Ingress entries are compared with the ideal follower time: the follower bound of 2.56 ns, the
+// rounding to the nanosecond and the 2^-8 ns truncation of the intake subtraction.
+constexpr double INGRESS_TOLERANCE_NS = 2.56 + 0.5 + 0.01;
+
+// event capture against the harness's own edge time, plus the rounding of the time word
+constexpr double EVENT_TOLERANCE_NS = 2.56 + 0.5;
+
+// core cycles after a frame's last word, or after an event edge, in which its entry may be taken in
+constexpr size_t INTAKE_CYCLES = 48;
+
+// cycles by which the step epoch sampled for a frame or an event may trail the core's own
+constexpr size_t EPOCH_LAG = 8;
+
+constexpr size_t NONE = ~size_t{0};
+
+// ----------------------------------------------------------------------------
+// Records
+// ----------------------------------------------------------------------------
+struct Pop {
+  uint64_t ps;
+  size_t epoch;
+  uint64_t edge;  // core edge that completed the TSQ_TAG read
+  uint32_t tag;
+  uint32_t time;
+};
+
+struct Drain {
+  uint64_t ps;
+  size_t epoch;
+  uint32_t drops;
+};
+
+struct Expected {
+  size_t epoch = NONE;
+  TsqTag tag;
+  int kind = 0;             // 0 egress, 1 ingress, 2 event
+  uint32_t word = 0;        // egress: exact time word
+  agr_model::Sample sample; // ingress
+  Units event_time = 0;     // event: true time of the edge
+  size_t first = 0;         // sample or capture cycle
+  size_t last = 0;          // latest intake cycle
+  uint64_t intake_ps = 0;   // time of the latest intake edge
+  bool optional = false;
+  std::string what;
+};
+
+struct EventEdge {
+  uint64_t ps;
+  int input;
+  bool level;
+};
+
+struct Level {
+  size_t epoch;
+  size_t cycle;   // core cycle from which the new level is visible
+  uint64_t edge;  // core edge number that set it
+  bool level;
+};
+
+struct QueueState {
+  explicit QueueState(Bench& bench) : b(bench) {}
+  Bench& b;
+  std::vector<Pop> pops;
+  std::vector<Drain> drains;
+  std::vector<std::pair<uint64_t, uint64_t>> optional;
+  std::vector<std::vector<uint8_t>> step_epoch;  // per core epoch and cycle
+
+  // event inputs
+  std::deque<EventEdge> pending;
+  std::vector<EventEdge> applied;
+  std::vector<std::pair<uint64_t, uint32_t>> event_ctrl;  // time from which EVENT_CTRL holds
+  bool level[2] = {false, false};
+
+  // outputs
+  std::vector<Level> pps, strobe, irq;
+  bool last_pps = false, last_strobe = false, last_irq = false;
+
+  // statistics
+  size_t matched[3] = {0, 0, 0};
+  size_t expected[3] = {0, 0, 0};
+  size_t missing = 0;
+
+  void monitor();
+  void check();
+  bool window(const Expected& x, size_t intake, size_t sampled, bool step) const;
+  bool fits(const Expected& x, const Pop& pop, std::string* why) const;
+  void frame_entries(std::vector<Expected>* out);
+  void event_entries(std::vector<Expected>* out);
+  bool is_optional(uint64_t ps) const {
+    for (const auto& span : optional) {
+      if (ps >= span.first && ps <= span.second) return true;
+    }
+    return false;
+  }
+  Timeline timeline(size_t epoch) const {
+    const CoreEpoch& core = b.epochs()[epoch];
+    return Timeline(core.res, core.tod, core.time);
+  }
+  size_t epoch_of(uint64_t ps) const {
+    for (size_t e = 0; e < b.epochs().size(); ++e) {
+      if (timeline(e).covers(ps)) return e;
+    }
+    return NONE;
+  }
+};
+
+// ----------------------------------------------------------------------------
+// Per-cycle monitor
+// ----------------------------------------------------------------------------
+void QueueState::monitor() {
+  while (!pending.empty() && pending.front().ps < b.now()) {
+    const EventEdge edge = pending.front();
+    pending.pop_front();
+    b.set_event(edge.input, edge.level);
+    applied.push_back(edge);
+  }
+  if (b.core_in_reset()) {
+    last_pps = last_strobe = last_irq = false;
+    return;
+  }
+
+  const size_t epoch = b.epochs().size() - 1;
+  const size_t cycle = b.phc_cycle() - 1;
+  if (step_epoch.size() <= epoch) step_epoch.resize(epoch + 1);
+  std::vector<uint8_t>& epochs = step_epoch[epoch];
+  epochs.resize(cycle + 1);
+  epochs[cycle] = static_cast<uint8_t>((b.phc().read(cycle, REG_PHC_STATUS, nullptr) >> 4) & 3);
+
+  auto note = [&](std::vector<Level>& list, bool& last, bool now) {
+    if (now != last) list.push_back(Level{epoch, cycle, b.core_cycle(), now});
+    last = now;
+  };
+  note(pps, last_pps, b.pps_out());
+  note(strobe, last_strobe, b.strobe_out());
+  note(irq, last_irq, b.irq_out());
+}
+
+// ----------------------------------------------------------------------------
+// Expected entries
+// ----------------------------------------------------------------------------
+void QueueState::frame_entries(std::vector<Expected>* out) {
+  for (int index = 0; index < NUM_PATHS; ++index) {
+    const bool ingress = index >= NUM_PORTS;
+    PathState& state = b.path(ingress, index % NUM_PORTS);
+    for (Segment& segment : state.segments) {
+      if (segment.in.empty()) continue;
+      auto sampler = [&](size_t at) { return b.frame_sample(state, segment, at); };
+      const auto detail = agr_model::run_path_detail(ingress, segment.in, sampler, MAX_VLAN);
+      const auto views = split_frames(segment.in);
+      size_t view = 0;
+      for (const agr_model::FrameInfo& frame : detail.frames) {
+        if (frame.cls == 0 || (frame.count != 1 && frame.count != 2)) continue;
+        const agr_model::Sample sample = sampler(frame.start);
+        if (!sample.settings_valid || !sample.settings.actions[frame.msg_type & 3].enqueue) continue;
+        while (view < views.size() && views[view].start_index < frame.start) view++;
+        if (view >= views.size() || views[view].start_index != frame.start) continue;
+        const agr_model::PtpFields fields = agr_model::ptp_fields(views[view].bytes, MAX_VLAN);
+
+        Expected x;
+        x.kind = ingress ? 1 : 0;
+        x.tag.port = state.port;
+        x.tag.ingress = ingress;
+        x.tag.msg_type = frame.msg_type & 3;
+        x.tag.domain = fields.domain;
+        x.tag.seq_id = fields.seq_id;
+        const size_t words = (frame.length + 16) / 8 + 1;
+        const uint64_t start_ps = segment.time[frame.start];
+        char text[160];
+        std::snprintf(text, sizeof(text), "%s frame seq 0x%04x entered %llu ps", state.name.c_str(),
+                      fields.seq_id, static_cast<unsigned long long>(start_ps));
+        x.what = text;
+        if (ingress) {
+          x.sample = sample;
+          x.epoch = epoch_of(start_ps);
+          if (x.epoch == NONE) {
+            x.optional = true;
+          } else {
+            x.first = timeline(x.epoch).cycle_at(start_ps);
+          }
+        } else {
+          x.epoch = static_cast<size_t>(segment.epoch);
+          x.word = agr_model::egress_time_word(sample);
+          x.first = frame.start + LATENCY;
+        }
+        x.last = x.first + words + INTAKE_CYCLES;
+        if (x.epoch != NONE) {
+          const Timeline line = timeline(x.epoch);
+          if (x.last >= line.cycles()) {
+            x.optional = true;
+            x.last = line.cycles() - 1;
+          }
+          x.intake_ps = line.time(x.last);
+        }
+        if (is_optional(start_ps) || !frame.terminated) x.optional = true;
+        out->push_back(x);
+      }
+    }
+  }
+}
+
+void QueueState::event_entries(std::vector<Expected>* out) {
+  bool previous[2] = {false, false};
+  for (const EventEdge& edge : applied) {
+    const bool was = previous[edge.input];
+    previous[edge.input] = edge.level;
+    if (was == edge.level) continue;
+    uint32_t control = 0;
+    for (const auto& change : event_ctrl) {
+      if (change.first < edge.ps) control = change.second;
+    }
+    const bool enabled = (control >> edge.input) & 1;
+    const bool fall = (control >> (2 + edge.input)) & 1;
+    if (!enabled || edge.level == fall) continue;
+
+    Expected x;
+    x.kind = 2;
+    x.tag.kind = true;
+    x.tag.port = edge.input;
+    x.epoch = epoch_of(edge.ps);
+    char text[120];
+    std::snprintf(text, sizeof(text), "event input %d %s edge at %llu ps", edge.input,
+                  edge.level ? "rising" : "falling", static_cast<unsigned long long>(edge.ps));
+    x.what = text;
+    if (x.epoch == NONE) continue;
+    const Timeline line = timeline(x.epoch);
+    x.event_time = line.tod_at(edge.ps);
+    x.first = line.cycle_at(edge.ps);
+    x.last = x.first + INTAKE_CYCLES;
+    if (x.last >= line.cycles()) {
+      x.optional = true;
+      x.last = line.cycles() - 1;
+    }
+    x.intake_ps = line.time(x.last);
+    // a control change close to the edge may or may not apply
+    for (const auto& change : event_ctrl) {
+      if (change.first + 20000 > edge.ps && change.first < edge.ps + 20000) x.optional = true;
+    }
+    if (is_optional(edge.ps)) x.optional = true;
+    out->push_back(x);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Matching
+// ----------------------------------------------------------------------------
+// STEP: the epoch at intake differs from the epoch sampled with the frame or the event
+bool QueueState::window(const Expected& x, size_t intake, size_t sampled, bool step) const {
+  const std::vector<uint8_t>& epochs = step_epoch[x.epoch];
+  if (intake >= epochs.size() || sampled >= epochs.size()) return false;
+  return (epochs[intake] != epochs[sampled]) == step;
+}
+
+bool QueueState::fits(const Expected& x, const Pop& pop, std::string* why) const {
+  TsqTag want = x.tag;
+  const TsqTag got = agr_model::unpack_tag(pop.tag);
+  want.step = got.step;
+  if (agr_model::pack_tag(want) != pop.tag) {
+    *why = "tag";
+    return false;
+  }
+  const Timeline line = timeline(x.epoch);
+  const size_t low = x.first > EPOCH_LAG ? x.first - EPOCH_LAG : 0;
+
+  if (x.kind == 0) {
+    if (pop.time != x.word) {
+      *why = "time";
+      return false;
+    }
+    for (size_t k = x.first; k <= x.last; ++k) {
+      for (size_t j = low; j <= x.first; ++j) {
+        if (window(x, k, j, got.step)) return true;
+      }
+    }
+    *why = "STEP";
+    return false;
+  }
+
+  // ingress and event entries: some intake cycle must give both the time and the STEP flag
+  double best = 1e30;
+  for (size_t k = x.first; k <= x.last; ++k) {
+    const double error = x.kind == 1
+        ? agr_model::time_word_error(pop.time, agr_model::ingress_time(x.sample, line.tod(k), line.res(k)))
+        : agr_model::time_word_error(pop.time, x.event_time);
+    const double tolerance = x.kind == 1 ? INGRESS_TOLERANCE_NS : EVENT_TOLERANCE_NS;
+    bool step_ok = false;
+    for (size_t j = low; j <= x.first && !step_ok; ++j) step_ok = window(x, k, j, got.step);
+    if (std::fabs(error) < std::fabs(best)) best = error;
+    if (std::fabs(error) <= tolerance && step_ok) return true;
+  }
+  char text[80];
+  std::snprintf(text, sizeof(text), "time off by %.3f ns or STEP", best);
+  *why = text;
+  return false;
+}
+
+void QueueState::check() {
+  std::vector<Expected> expected_list;
+  frame_entries(&expected_list);
+  event_entries(&expected_list);
+
+  // per core epoch and source, in order
+  std::map<std::tuple<size_t, int, int>, std::vector<size_t>> sources;
+  for (size_t k = 0; k < expected_list.size(); ++k) {
+    const Expected& x = expected_list[k];
+    if (x.epoch == NONE) continue;
+    sources[{x.epoch, x.kind, x.tag.port}].push_back(k);
+  }
+  for (auto& source : sources) {
+    std::stable_sort(source.second.begin(), source.second.end(), [&](size_t a, size_t c) {
+      return expected_list[a].first < expected_list[c].first;
+    });
+  }
+  std::map<std::tuple<size_t, int, int>, size_t> cursor;
+  std::vector<bool> found(expected_list.size(), false);
+  size_t reported = 0;
+  for (const Pop& pop : pops) {
+    const TsqTag tag = agr_model::unpack_tag(pop.tag);
+    const int kind = tag.kind ? 2 : (tag.ingress ? 1 : 0);
+    const auto key = std::make_tuple(pop.epoch, kind, tag.port);
+    const auto& list = sources[key];
+    size_t& at = cursor[key];
+    std::string why = "no entry expected from this source";
+    size_t hit = NONE;
+    for (size_t k = at; k < list.size() && hit == NONE; ++k) {
+      const Expected& x = expected_list[list[k]];
+      if (x.intake_ps > pop.ps + 200000) break;
+      std::string reason;
+      if (fits(x, pop, &reason)) {
+        hit = k;
+      } else if (k == at) {
+        why = "first outstanding " + x.what + " differs in " + reason;
+      }
+    }
+    if (hit == NONE) {
+      if (++reported <= 6) {
+        char text[400];
+        std::snprintf(text, sizeof(text),
+                      "queue entry popped at %llu ps, tag 0x%08x time 0x%08x, matches no frame or "
+                      "event in order (%s)",
+                      static_cast<unsigned long long>(pop.ps), pop.tag, pop.time, why.c_str());
+        b.fail(text);
+      }
+      continue;
+    }
+    found[list[hit]] = true;
+    matched[kind]++;
+    at = hit + 1;
+  }
+  if (reported > 6) b.fail(std::to_string(reported) + " popped entries matched nothing in all");
+
+  // every entry taken in before a drain was popped or counted in TSQ_DROPS
+  for (size_t epoch = 0; epoch < b.epochs().size(); ++epoch) {
+    const Drain* last = nullptr;
+    for (const Drain& drain : drains) {
+      if (drain.epoch == epoch) last = &drain;
+    }
+    if (!last) continue;
+    size_t must = 0, may = 0;
+    std::string first_missing;
+    for (size_t k = 0; k < expected_list.size(); ++k) {
+      const Expected& x = expected_list[k];
+      if (x.epoch != epoch || x.intake_ps >= last->ps) continue;
+      expected[x.kind]++;
+      if (found[k]) continue;
+      if (x.optional) {
+        may++;
+      } else {
+        must++;
+        if (first_missing.empty()) first_missing = x.what;
+      }
+    }
+    missing += must;
+    if (last->drops < must || last->drops > must + may) {
+      char text[400];
+      std::snprintf(text, sizeof(text),
+                    "core epoch %zu: %zu expected entries were never popped (%zu more may be lost "
+                    "to a reset), but TSQ_DROPS reads %u; first missing: %s",
+                    epoch, must, may, last->drops, first_missing.empty() ? "none" : first_missing.c_str());
+      b.fail(text);
+    }
+  }
+  std::printf("queue: %zu egress, %zu ingress and %zu event entries matched of %zu, %zu, %zu expected; "
+              "%zu not popped\n",
+              matched[0], matched[1], matched[2], expected[0], expected[1], expected[2], missing);
+}
+
+// ----------------------------------------------------------------------------
+// Software side
+// ----------------------------------------------------------------------------
+class Queue {
+ public:
+  explicit Queue(Bench& bench) : b(bench), state(std::make_shared<QueueState>(bench)) {
+    auto shared = state;
+    b.core_monitors.push_back([shared] { shared->monitor(); });
+    b.final_checks.push_back([shared] { shared->check(); });
+  }
+
+  // pops one entry: TSQ_TAG then TSQ_TIME; false on an empty queue
+  bool pop(Pop* entry = nullptr) {
+    bool err = false;
+    const uint32_t tag = b.read(REG_TSQ_TAG, &err);
+    const uint64_t edge = b.core_cycle();
+    if (entry) entry->edge = edge;
+    if (err) {
+      if (tag != 0) b.fail("TSQ_TAG read on an empty queue returned " + hex(tag) + ", expected zero");
+      return false;
+    }
+    const uint32_t time = b.read(REG_TSQ_TIME, &err);
+    if (err) b.fail("TSQ_TIME read gave PSLVERR");
+    Pop record{b.now(), b.epochs().size() - 1, edge, tag, time};
+    state->pops.push_back(record);
+    if (entry) *entry = record;
+    return true;
+  }
+
+  // pops until the queue is empty; checks TSQ_STATUS against the entries popped
+  size_t drain(bool check_count = true) {
+    const uint32_t count = b.read(REG_TSQ_STATUS) & 0x7F;
+    size_t popped = 0;
+    while (popped < 200 && pop()) popped++;
+    if (check_count && popped != count) {
+      b.fail("TSQ_STATUS.COUNT read " + std::to_string(count) + " on a quiet queue, but " +
+             std::to_string(popped) + " entries were popped before it read empty");
+    }
+    const uint32_t drops = b.read(REG_TSQ_DROPS);
+    state->drains.push_back(Drain{b.now(), b.epochs().size() - 1, drops});
+    return popped;
+  }
+
+  uint32_t drops() { return b.read(REG_TSQ_DROPS); }
+
+  void optional(uint64_t from, uint64_t to) { state->optional.push_back({from, to}); }
+
+  void event_at(uint64_t ps, int input, bool level) {
+    auto& pending = state->pending;
+    const auto at = std::upper_bound(pending.begin(), pending.end(), ps,
+                                     [](uint64_t t, const EventEdge& e) { return t < e.ps; });
+    pending.insert(at, EventEdge{ps, input, level});
+  }
+
+  void event_ctrl(uint32_t value) {
+    b.expect_write(REG_EVENT_CTRL, value, true, "EVENT_CTRL");
+    state->event_ctrl.push_back({b.now(), value});
+  }
+
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof(text), "0x%08x", value);
+    return text;
+  }
+
+  Bench& b;
+  std::shared_ptr<QueueState> state;
+};
+
+// ----------------------------------------------------------------------------
+// Common steps
+// ----------------------------------------------------------------------------
+void boot(Bench& b) {
+  b.run_core(24);
+  b.expect_read(REG_ID, ID_VALUE, "ID after reset");
+}
+
+Settings actions(uint32_t latency, std::initializer_list<int> ops, uint32_t queue_bits,
+                 uint32_t asym_bits = 0, int32_t asym = 0) {
+  Settings settings;
+  settings.latency = latency;
+  settings.asym = asym;
+  int type = 0;
+  for (int op : ops) {
+    settings.actions[type].op = op;
+    settings.actions[type].enqueue = (queue_bits >> type) & 1;
+    settings.actions[type].asym = (asym_bits >> type) & 1;
+    type++;
+  }
+  return settings;
+}
+
+void commit_all(Bench& b, const Settings& tx, const Settings& rx) {
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    Settings port_tx = tx, port_rx = rx;
+    port_tx.latency += 0x111 * port;
+    port_rx.latency += 0x333 * port;
+    b.commit(port, port_tx, port_rx);
+  }
+}
+
+void send_frames(Bench& b, bool ingress, int port, const std::vector<Frame>& frames, size_t count,
+                 size_t offset = 0) {
+  for (size_t k = 0; k < count; ++k) {
+    Send send;
+    send.frame = frames[(k + offset) % frames.size()];
+    b.send(ingress, port, send);
+  }
+}
+
+void set_lane(Bench& b, Lane lane) {
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    b.path(false, port).plan.lane = lane;
+    b.path(true, port).plan.lane = lane;
+  }
+}
+
+// every follower locked, so that ingress frames carry a valid time
+bool wait_locked(Bench& b) {
+  const uint32_t all = ((1u << NUM_PORTS) - 1) << 8;
+  const uint64_t limit = b.core_cycle() + 20000;
+  uint32_t status = 0;
+  while (b.core_cycle() < limit) {
+    status = b.read(REG_PORT_STATUS);
+    if ((status & all) == all) return true;
+    b.run_core(100);
+  }
+  b.fail("PORT_STATUS.RX_LOCKED is " + Queue::hex(status) + " 20000 core cycles after boot, every port "
+         "must be locked for ingress entries");
+  return false;
+}
+
+void expect_drops(Bench& b, Queue& q, uint32_t value, const std::string& what) {
+  const uint32_t drops = q.drops();
+  if (drops != value) {
+    b.fail(what + ": TSQ_DROPS reads " + std::to_string(drops) + ", expected " + std::to_string(value));
+  }
+}
+
+void expect_count(Bench& b, uint32_t value, const std::string& what) {
+  const uint32_t count = b.read(REG_TSQ_STATUS) & 0x7F;
+  if (count != value) {
+    b.fail(what + ": TSQ_STATUS.COUNT reads " + std::to_string(count) + ", expected " +
+           std::to_string(value));
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Line rate
+// ----------------------------------------------------------------------------
+// Bursts of minimum-size event frames at the minimum gap that fit the queue, then a burst that
+// overflows it with no pops, then traffic while software pops.
+void line_rate(Bench& b, bool ingress_too) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x2000, {ADD, INSERT, PASS, ADD}, 0xF, 0x1, 0x40),
+             actions(0x3000, {SUB, PASS, SUB, PASS}, 0xF));
+  if (ingress_too && !wait_locked(b)) return;
+  const auto frames = load_frames("tsq_events");
+  const int paths = ingress_too ? NUM_PATHS : NUM_PORTS;
+
+  // bursts that fit
+  const size_t fit = static_cast<size_t>(std::max(1, TSQ_DEPTH / paths));
+  size_t offset = 0;
+  for (Lane lane : {Lane::ZERO, Lane::FOUR, Lane::ALTERNATE}) {
+    set_lane(b, lane);
+    for (int round = 0; round < 2; ++round) {
+      for (int port = 0; port < NUM_PORTS; ++port) {
+        send_frames(b, false, port, frames, fit, offset + port);
+        if (ingress_too) send_frames(b, true, port, frames, fit, offset + 2 * port + 1);
+      }
+      offset += fit;
+      b.quiesce(200);
+      const size_t popped = q.drain();
+      if (popped != fit * paths) {
+        b.fail("burst of " + std::to_string(fit * paths) + " entries: " + std::to_string(popped) +
+               " popped");
+      }
+      expect_drops(b, q, 0, "burst that fits the queue");
+    }
+  }
+
+  // a full queue refuses every further entry and counts it
+  const size_t over = fit + 6;
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    send_frames(b, false, port, frames, over, port);
+    if (ingress_too) send_frames(b, true, port, frames, over, port + 3);
+  }
+  b.quiesce(200);
+  expect_count(b, static_cast<uint32_t>(std::min<size_t>(TSQ_DEPTH, over * paths)), "queue after an overflow");
+  expect_drops(b, q, static_cast<uint32_t>(over * paths - std::min<size_t>(TSQ_DEPTH, over * paths)),
+               "queue after an overflow");
+  q.drain();
+
+  // software pops while frames stream
+  set_lane(b, Lane::RANDOM);
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    send_frames(b, false, port, frames, 60, 5 * port);
+    if (ingress_too) send_frames(b, true, port, frames, 60, 7 * port);
+  }
+  for (int k = 0; k < 3000 && !b.traffic_idle(); ++k) q.pop();
+  b.quiesce(200);
+  q.drain();
+  b.read_counters();
+}
+
+void test_tsq_egress_line_rate(Bench& b) { line_rate(b, false); }
+
+void test_tsq_line_rate(Bench& b) { line_rate(b, true); }
+
+// the egress line-rate test on a build of another depth
+void depth_test(Bench& b, int depth) {
+  if (TSQ_DEPTH != depth) {
+    b.fail("this test runs only on the TSQ_DEPTH = " + std::to_string(depth) + " build");
+    return;
+  }
+  b.run_core(24);
+  b.expect_read(REG_CONFIG, NUM_PORTS | (MAX_VLAN << 4) | (static_cast<uint32_t>(depth) << 8),
+                "CONFIG of the TSQ_DEPTH = " + std::to_string(depth) + " build");
+  line_rate(b, false);
+}
+
+// ----------------------------------------------------------------------------
+// UDP/IPv6 without a trailer: unedited, queued and counted as skipped
+// ----------------------------------------------------------------------------
+void test_tsq_udp6_skipped(Bench& b) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x1234, {ADD, INSERT, ADD, INSERT}, 0xF), actions(0x800, {PASS, PASS, PASS, PASS}, 0));
+  std::vector<Frame> frames;
+  for (const Frame& frame : load_frames("udp6_events")) {
+    if (frame.name.find("_x0_") != std::string::npos || frame.name.find("_x1_") != std::string::npos) {
+      frames.push_back(frame);
+    }
+  }
+  for (const Frame& frame : load_frames("tsq_udp6")) frames.push_back(frame);
+  if (frames.empty()) b.fail("no UDP/IPv6 frame without a trailer in the frame sets");
+  const size_t each = std::min<size_t>(frames.size(), static_cast<size_t>(std::max(1, TSQ_DEPTH / NUM_PORTS)));
+  for (size_t start = 0; start < frames.size(); start += each) {
+    for (int port = 0; port < NUM_PORTS; ++port) send_frames(b, false, port, frames, each, start + port);
+    b.quiesce(200);
+    q.drain();
+  }
+  b.read_counters();
+  expect_drops(b, q, 0, "UDP/IPv6 without a trailer");
+}
+
+// ----------------------------------------------------------------------------
+// TSQ_TAG read against a push, and reads on an empty queue
+// ----------------------------------------------------------------------------
+// The push edge of a lone egress frame is found from o_irq with only TSQ_PUSH enabled. Each trial
+// then starts the same frame and reads TSQ_TAG so that the read's edge falls a few cycles either
+// side of that push edge.
+uint64_t start_frame(Bench& b, const Frame& frame) {
+  PathState& path = b.path(false, 0);
+  const size_t before = path.starts_driven;
+  Send send;
+  send.frame = frame;
+  send.lane4 = 0;
+  b.send(false, 0, send);
+  b.run_until([&] { return path.starts_driven > before; }, 400);
+  return b.core_cycle();
+}
+
+uint64_t next_irq_rise(Queue& q, uint64_t after) {
+  for (const Level& level : q.state->irq) {
+    if (level.level && level.edge > after) return level.edge;
+  }
+  return 0;
+}
+
+void test_tsq_pop_race(Bench& b) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x1000, {ADD, ADD, ADD, ADD}, 0xF), actions(0, {PASS, PASS, PASS, PASS}, 0));
+  const auto frames = load_frames("tsq_events");
+  const Frame& frame = frames.front();
+
+  // a read of the empty queue answers zero with PSLVERR and pops nothing
+  bool err = false;
+  const uint32_t empty = b.read(REG_TSQ_TAG, &err);
+  if (!err || empty != 0) b.fail("TSQ_TAG on an empty queue after reset: " + Queue::hex(empty) + " PSLVERR " +
+                                 std::to_string(err) + ", expected zero with PSLVERR");
+  b.expect_read(REG_TSQ_TIME, 0, "TSQ_TIME before any pop");
+
+  // calibration
+  b.expect_write(REG_IRQ_ENABLE, IRQ_TSQ_PUSH, true, "IRQ_ENABLE");
+  const uint64_t start = start_frame(b, frame);
+  b.run_core(200);
+  const uint64_t push = next_irq_rise(q, start);
+  if (push == 0) {
+    b.fail("no o_irq rise from TSQ_PUSH after a queued egress frame");
+    return;
+  }
+  const uint64_t lead = push - start;
+  Pop first;
+  if (!q.pop(&first)) b.fail("calibration frame left no entry");
+
+  // the empty read does not touch TSQ_TIME
+  b.read(REG_TSQ_TAG, &err);
+  b.expect_read(REG_TSQ_TIME, first.time, "TSQ_TIME after a read of the empty queue");
+  b.expect_write(REG_IRQ_STATUS, IRQ_TSQ_PUSH, true, "IRQ_STATUS clear");
+
+  // a TSQ_TAG access takes two cycles after the request: find the request delay for each offset
+  int same_empty = 0, same_full = 0;
+  for (int prefilled = 0; prefilled < 2; ++prefilled) {
+    for (int delta = -3; delta <= 3; ++delta) {
+      Pop head{};
+      if (prefilled) {
+        start_frame(b, frame);
+        b.run_core(lead + 40);
+        b.expect_write(REG_IRQ_STATUS, IRQ_TSQ_PUSH, true, "IRQ_STATUS clear");
+      }
+      const uint64_t begin = start_frame(b, frame);
+      const int64_t wait = static_cast<int64_t>(lead) + delta - 3;
+      if (wait > 0) b.run_core(static_cast<uint64_t>(wait));
+      const bool got = q.pop(&head);
+      b.run_core(80);
+      const uint64_t push_edge = next_irq_rise(q, begin) ? next_irq_rise(q, begin) : begin + lead;
+      if (push_edge != begin + lead) {
+        b.fail("TSQ_PUSH rose " + std::to_string(push_edge - begin) + " edges after the start, " +
+               std::to_string(lead) + " in calibration");
+      }
+      const int64_t offset = static_cast<int64_t>(head.edge) - static_cast<int64_t>(push_edge);
+      if (offset == 0) (prefilled ? same_full : same_empty)++;
+      const bool expect_entry = prefilled || offset > 0;
+      char text[200];
+      std::snprintf(text, sizeof(text), "TSQ_TAG read at edge %+lld from the push (%s queue)",
+                    static_cast<long long>(offset), prefilled ? "one-entry" : "empty");
+      if (got != expect_entry) {
+        b.fail(std::string(text) + (got ? ": returned an entry" : ": returned empty"));
+      }
+      expect_count(b, got && !prefilled ? 0 : 1, text);
+      q.drain();
+      b.expect_write(REG_IRQ_STATUS, IRQ_TSQ_PUSH, true, "IRQ_STATUS clear");
+    }
+  }
+  if (same_empty == 0 || same_full == 0) {
+    b.fail("no TSQ_TAG read fell on the push edge (empty " + std::to_string(same_empty) + ", one entry " +
+           std::to_string(same_full) + ")");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Registration
+// ----------------------------------------------------------------------------
+const RegisterTest tests[] = {
+    {"tsq_egress_line_rate", test_tsq_egress_line_rate},
+    {"tsq_line_rate", test_tsq_line_rate},
+    {"tsq_udp6_skipped", test_tsq_udp6_skipped},
+    {"tsq_pop_race", test_tsq_pop_race},
+    {"tsq_depth8", [](Bench& b) { depth_test(b, 8); }},
+    {"tsq_depth64", [](Bench& b) { depth_test(b, 64); }},
+};
+
+}  // namespace
