@@ -754,6 +754,238 @@ void test_tsq_pop_race(Bench& b) {
 }
 
 // ----------------------------------------------------------------------------
+// Interrupts
+// ----------------------------------------------------------------------------
+// o_irq level visible in the cycle that ends at edge number edge
+bool irq_level(Queue& q, uint64_t edge) {
+  bool level = false;
+  for (const Level& change : q.state->irq) {
+    if (change.edge < edge) level = change.level;
+  }
+  return level;
+}
+
+// o_irq against IRQ_STATUS under IRQ_ENABLE, read while no cause fires
+void check_irq_line(Bench& b, Queue& q, const std::string& what) {
+  const uint32_t enable = b.read(REG_IRQ_ENABLE);
+  const uint32_t first = b.read(REG_IRQ_STATUS);
+  const uint32_t status = b.read(REG_IRQ_STATUS);
+  const bool line = irq_level(q, b.core_cycle());
+  if (first == status && line != ((status & enable) != 0)) {
+    char text[200];
+    std::snprintf(text, sizeof(text), "%s: o_irq %d with IRQ_STATUS 0x%03x and IRQ_ENABLE 0x%03x",
+                  what.c_str(), line, status, enable);
+    b.fail(text);
+  }
+}
+
+void expect_status(Bench& b, uint32_t mask, bool set, const std::string& what) {
+  const uint32_t status = b.read(REG_IRQ_STATUS);
+  if (((status & mask) != 0) != set) {
+    char text[200];
+    std::snprintf(text, sizeof(text), "%s: IRQ_STATUS 0x%03x, expected bit 0x%x %s", what.c_str(), status,
+                  mask, set ? "set" : "clear");
+    b.fail(text);
+  }
+}
+
+// A W1C write whose completing edge falls a few edges either side of the edge at which a cause
+// is set: the bit stays set when the two share an edge. cause() starts the event and returns the
+// edge from which the set edge is counted; lead is that distance, found by calibration.
+void clear_race(Bench& b, Queue& q, uint32_t mask, const std::string& name,
+                const std::function<uint64_t()>& cause, const std::function<void()>& after) {
+  b.expect_write(REG_IRQ_ENABLE, mask, true, "IRQ_ENABLE");
+  b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
+  const uint64_t start = cause();
+  b.run_core(200);
+  const uint64_t set = next_irq_rise(q, start);
+  after();
+  if (set == 0) {
+    b.fail(name + ": no o_irq rise in calibration");
+    return;
+  }
+  const uint64_t lead = set - start;
+  int same = 0;
+  for (int delta = -3; delta <= 3; ++delta) {
+    b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
+    const uint64_t begin = cause();
+    const int64_t wait = static_cast<int64_t>(lead) + delta - 3;
+    if (wait > 0) b.run_core(static_cast<uint64_t>(wait));
+    b.expect_write(REG_IRQ_STATUS, mask, true, name + " clear");
+    const uint64_t clear_edge = b.core_cycle();
+    b.run_core(100);
+    const int64_t offset = static_cast<int64_t>(clear_edge) - static_cast<int64_t>(begin + lead);
+    if (offset == 0) same++;
+    expect_status(b, mask, offset <= 0, name + " cleared at edge " + std::to_string(offset) + " from its set");
+    after();
+  }
+  if (same == 0) b.fail(name + ": no clear fell on the set edge");
+}
+
+void test_tsq_irq(Bench& b) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x1000, {ADD, ADD, ADD, ADD}, 0xF), actions(0, {PASS, PASS, PASS, PASS}, 0));
+  const auto frames = load_frames("tsq_events");
+
+  // a push sets TSQ_PUSH, and o_irq follows IRQ_ENABLE
+  check_irq_line(b, q, "after reset");
+  send_frames(b, false, 1, frames, 1);
+  b.quiesce(100);
+  expect_status(b, IRQ_TSQ_PUSH, true, "after a push");
+  expect_status(b, IRQ_TSQ_DROP, false, "after a push");
+  check_irq_line(b, q, "TSQ_PUSH set, not enabled");
+  b.expect_write(REG_IRQ_ENABLE, IRQ_TSQ_PUSH, true, "IRQ_ENABLE");
+  check_irq_line(b, q, "TSQ_PUSH set and enabled");
+  b.expect_write(REG_IRQ_ENABLE, 0x1FF & ~IRQ_TSQ_PUSH, true, "IRQ_ENABLE");
+  check_irq_line(b, q, "TSQ_PUSH set, every other cause enabled");
+  b.expect_write(REG_IRQ_STATUS, IRQ_TSQ_DROP, true, "IRQ_STATUS clear of another bit");
+  expect_status(b, IRQ_TSQ_PUSH, true, "after clearing TSQ_DROP alone");
+  b.expect_write(REG_IRQ_STATUS, IRQ_TSQ_PUSH, true, "IRQ_STATUS clear");
+  expect_status(b, IRQ_TSQ_PUSH, false, "after clearing TSQ_PUSH");
+  check_irq_line(b, q, "after clearing TSQ_PUSH");
+
+  // a full queue sets TSQ_DROP
+  q.drain();
+  send_frames(b, false, 2, frames, static_cast<size_t>(TSQ_DEPTH) + 2);
+  b.quiesce(100);
+  expect_status(b, IRQ_TSQ_DROP, true, "after an overflow");
+  b.expect_write(REG_IRQ_ENABLE, IRQ_TSQ_DROP, true, "IRQ_ENABLE");
+  check_irq_line(b, q, "TSQ_DROP set and enabled");
+  b.expect_write(REG_IRQ_STATUS, IRQ_TSQ_DROP | IRQ_TSQ_PUSH, true, "IRQ_STATUS clear");
+  check_irq_line(b, q, "after clearing TSQ_DROP");
+  expect_drops(b, q, 2, "after an overflow by two");
+
+  // a clear in the same cycle as a drop leaves TSQ_DROP set
+  clear_race(b, q, IRQ_TSQ_DROP, "TSQ_DROP", [&] { return start_frame(b, frames[0]); }, [] {});
+  q.drain();
+
+  // and likewise for a push
+  clear_race(b, q, IRQ_TSQ_PUSH, "TSQ_PUSH", [&] { return start_frame(b, frames[1]); }, [&] { q.drain(); });
+  check_irq_line(b, q, "at the end");
+}
+
+// ----------------------------------------------------------------------------
+// Counters at line rate
+// ----------------------------------------------------------------------------
+// Edited, skipped and errored frames of both directions at the minimum gap. The ingress actions
+// need no time, so the counts do not depend on the followers.
+void test_tsq_counters(Bench& b) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x2345, {ADD, PASS, INSERT, PASS}, 0b0010, 0b1000, 0x20),
+             actions(0x1111, {PASS, INSERT, PASS, INSERT}, 0, 0b0101, 0x20));
+  std::vector<Frame> frames = load_frames("tsq_events");
+  for (const Frame& frame : load_frames("runts")) frames.push_back(frame);
+  for (const Frame& frame : load_frames("line_rate")) frames.push_back(frame);
+  for (Lane lane : {Lane::ZERO, Lane::FOUR}) {
+    set_lane(b, lane);
+    for (int round = 0; round < 4; ++round) {
+      for (int port = 0; port < NUM_PORTS; ++port) {
+        const size_t count = static_cast<size_t>(std::max(1, TSQ_DEPTH / NUM_PORTS));
+        send_frames(b, false, port, frames, count, round * count + port);
+        send_frames(b, true, port, frames, count, round * count + 3 * port);
+      }
+      b.quiesce(200);
+      q.drain();
+      b.read_counters();
+    }
+  }
+  expect_drops(b, q, 0, "counter test");
+}
+
+// ----------------------------------------------------------------------------
+// Resets
+// ----------------------------------------------------------------------------
+void test_tsq_reset_core(Bench& b) {
+  Queue q(b);
+  boot(b);
+  const Settings tx = actions(0x1000, {ADD, INSERT, ADD, PASS}, 0xF);
+  const Settings rx = actions(0x2000, {SUB, PASS, SUB, PASS}, 0x5);
+  commit_all(b, tx, rx);
+  const auto frames = load_frames("tsq_events");
+  for (int port = 0; port < NUM_PORTS; ++port) send_frames(b, false, port, frames, 4, port);
+  b.quiesce(200);
+  q.drain();
+
+  // entries queued and in flight when the reset comes
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    send_frames(b, false, port, frames, 40, port);
+    send_frames(b, true, port, frames, 40, port);
+  }
+  b.run_core(160);
+  const uint64_t begin = b.now();
+  b.core_reset(5);
+  b.run_until([&] { return b.core_reset_left() == 0; }, 100);
+
+  // the setup phase is in the first cycle after the reset
+  bool err = false;
+  const uint32_t tag = b.read(REG_TSQ_TAG, &err);
+  if (!err || tag != 0) {
+    b.fail("TSQ_TAG read in the first cycle after the core reset: " + Queue::hex(tag) + " PSLVERR " +
+           std::to_string(err) + ", expected zero with PSLVERR");
+  }
+  b.expect_read(REG_TSQ_STATUS, 0, "TSQ_STATUS after the core reset");
+  b.expect_read(REG_TSQ_DROPS, 0, "TSQ_DROPS after the core reset");
+  b.expect_read(REG_TSQ_TIME, 0, "TSQ_TIME after the core reset");
+  expect_status(b, 0x1FF, false, "after the core reset");
+  b.mark_fuzzy(begin > 200000 ? begin - 200000 : 0, b.now() + 200000);
+  q.optional(begin > 200000 ? begin - 200000 : 0, b.now() + 200000);
+  b.quiesce(200);
+  q.drain();
+  b.read_counters();
+
+  commit_all(b, tx, rx);
+  for (int port = 0; port < NUM_PORTS; ++port) send_frames(b, false, port, frames, TSQ_DEPTH / NUM_PORTS, port);
+  b.quiesce(200);
+  if (q.drain() != static_cast<size_t>(TSQ_DEPTH / NUM_PORTS) * NUM_PORTS) {
+    b.fail("entries after the core reset: not every frame queued");
+  }
+  b.read_counters();
+}
+
+// Egress entries keep flowing through a receive reset of one port; that port's ingress entry in
+// flight may be lost, and the port re-locks before its ingress entries return.
+void test_tsq_reset_rx(Bench& b, int port) {
+  Queue q(b);
+  boot(b);
+  const Settings tx = actions(0x1000, {ADD, INSERT, ADD, PASS}, 0xF);
+  const Settings rx = actions(0x2000, {SUB, PASS, SUB, PASS}, 0xF);
+  commit_all(b, tx, rx);
+  if (!wait_locked(b)) return;
+  const auto frames = load_frames("tsq_events");
+  for (int other = 0; other < NUM_PORTS; ++other) {
+    send_frames(b, false, other, frames, 30, other);
+    send_frames(b, true, other, frames, 30, other + 1);
+  }
+  for (int k = 0; k < 40; ++k) q.pop();
+  const uint64_t begin = b.now();
+  b.rx_reset(port, 6);
+  b.run_until([&] { return b.rx_reset_left(port) == 0 && !b.rx_in_reset(port); }, 100);
+
+  // an access in the first core cycle after the receive reset
+  Pop entry{};
+  q.pop(&entry);
+  q.optional(begin > 100000 ? begin - 100000 : 0, b.now() + 100000);
+  b.mark_fuzzy(begin > 200000 ? begin - 200000 : 0, b.now() + 200000);
+  for (int k = 0; k < 400 && !b.traffic_idle(); ++k) q.pop();
+  b.quiesce(200);
+  q.drain();
+  b.read_counters();
+
+  // the port's ingress settings were cleared: commit again and wait for the lock
+  b.commit(port, tx, rx);
+  const uint64_t relock = b.now();
+  if (!wait_locked(b)) return;
+  q.optional(relock, b.now());
+  for (int other = 0; other < NUM_PORTS; ++other) send_frames(b, true, other, frames, TSQ_DEPTH / NUM_PORTS, other);
+  b.quiesce(200);
+  q.drain();
+  b.read_counters();
+  expect_drops(b, q, q.state->drains.back().drops, "after the receive reset");
+}
+
+// ----------------------------------------------------------------------------
 // Registration
 // ----------------------------------------------------------------------------
 const RegisterTest tests[] = {
@@ -761,6 +993,13 @@ const RegisterTest tests[] = {
     {"tsq_line_rate", test_tsq_line_rate},
     {"tsq_udp6_skipped", test_tsq_udp6_skipped},
     {"tsq_pop_race", test_tsq_pop_race},
+    {"tsq_irq", test_tsq_irq},
+    {"tsq_counters", test_tsq_counters},
+    {"tsq_reset_core", test_tsq_reset_core},
+    {"tsq_reset_rx0", [](Bench& b) { test_tsq_reset_rx(b, 0); }},
+    {"tsq_reset_rx1", [](Bench& b) { test_tsq_reset_rx(b, 1 % NUM_PORTS); }},
+    {"tsq_reset_rx2", [](Bench& b) { test_tsq_reset_rx(b, 2 % NUM_PORTS); }},
+    {"tsq_reset_rx3", [](Bench& b) { test_tsq_reset_rx(b, 3 % NUM_PORTS); }},
     {"tsq_depth8", [](Bench& b) { depth_test(b, 8); }},
     {"tsq_depth64", [](Bench& b) { depth_test(b, 64); }},
 };

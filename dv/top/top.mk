@@ -11,7 +11,9 @@ TOP_PYTHON   ?= /usr/bin/python3
 TOP_SEED     ?=
 
 # queue, event unit, counter and interrupt tests (tests_queue.cpp)
-TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_race
+TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_race tsq_irq \
+                   tsq_counters tsq_reset_core tsq_reset_rx0 tsq_reset_rx1 tsq_reset_rx2 \
+                   tsq_reset_rx3
 
 # tests that run on the TSQ_DEPTH = 8 and 64 builds
 TOP_TSQ8_TESTS  := tsq_depth8
