@@ -28,8 +28,9 @@ constexpr int PASS = 0, SUB = 1, ADD = 2, INSERT = 3;
 // rounding to the nanosecond and the 2^-8 ns truncation of the intake subtraction.
 constexpr double INGRESS_TOLERANCE_NS = 2.56 + 0.5 + 0.01;
 
-// event capture against the harness's own edge time, plus the rounding of the time word
-constexpr double EVENT_TOLERANCE_NS = 2.56 + 0.5;
+// event capture against the harness's own edge time: I/2 + 0.5 ns + 1/128 ns at the reset increment
+// without a slew, as the specification bounds it
+constexpr double EVENT_TOLERANCE_NS = 1.28 + 0.5 + 1.0 / 128;
 
 // core cycles after a frame's last word, or after an event edge, in which its entry may be taken in
 constexpr size_t INTAKE_CYCLES = 48;
@@ -74,6 +75,14 @@ struct EventEdge {
   uint64_t ps;
   int input;
   bool level;
+  size_t epoch = NONE;  // core epoch and the cycle ended by the edge E_a that took the change
+  size_t cycle = 0;
+};
+
+struct Control {
+  size_t epoch;
+  size_t from;  // first cycle in which an edge is seen with this EVENT_CTRL
+  uint32_t value;
 };
 
 struct Level {
@@ -94,7 +103,7 @@ struct QueueState {
   // event inputs
   std::deque<EventEdge> pending;
   std::vector<EventEdge> applied;
-  std::vector<std::pair<uint64_t, uint32_t>> event_ctrl;  // time from which EVENT_CTRL holds
+  std::vector<Control> event_ctrl;
   bool level[2] = {false, false};
 
   // outputs
@@ -134,19 +143,24 @@ struct QueueState {
 // Per-cycle monitor
 // ----------------------------------------------------------------------------
 void QueueState::monitor() {
+  const bool running = !b.core_in_reset();
+  const size_t epoch = b.epochs().size() - 1;
+  const size_t cycle = running ? b.phc_cycle() - 1 : 0;
   while (!pending.empty() && pending.front().ps < b.now()) {
-    const EventEdge edge = pending.front();
+    EventEdge edge = pending.front();
     pending.pop_front();
     b.set_event(edge.input, edge.level);
+    if (running) {
+      edge.epoch = epoch;
+      edge.cycle = cycle;
+    }
     applied.push_back(edge);
   }
-  if (b.core_in_reset()) {
+  if (!running) {
     last_pps = last_strobe = last_irq = false;
     return;
   }
 
-  const size_t epoch = b.epochs().size() - 1;
-  const size_t cycle = b.phc_cycle() - 1;
   if (step_epoch.size() <= epoch) step_epoch.resize(epoch + 1);
   std::vector<uint8_t>& epochs = step_epoch[epoch];
   epochs.resize(cycle + 1);
@@ -229,38 +243,38 @@ void QueueState::event_entries(std::vector<Expected>* out) {
   for (const EventEdge& edge : applied) {
     const bool was = previous[edge.input];
     previous[edge.input] = edge.level;
-    if (was == edge.level) continue;
+    if (was == edge.level || edge.epoch == NONE) continue;
+
+    // the change is seen in cycle a + 1, a being the cycle begun by the edge that took it
+    const size_t a = edge.cycle + 1;
     uint32_t control = 0;
-    for (const auto& change : event_ctrl) {
-      if (change.first < edge.ps) control = change.second;
+    for (const Control& change : event_ctrl) {
+      if (change.epoch == edge.epoch && change.from <= a + 1) control = change.value;
     }
     const bool enabled = (control >> edge.input) & 1;
     const bool fall = (control >> (2 + edge.input)) & 1;
-    if (!enabled || edge.level == fall) continue;
+    if (!enabled || edge.level == fall || a + 1 <= 3) continue;
 
     Expected x;
     x.kind = 2;
     x.tag.kind = true;
     x.tag.port = edge.input;
-    x.epoch = epoch_of(edge.ps);
+    x.epoch = edge.epoch;
     char text[120];
     std::snprintf(text, sizeof(text), "event input %d %s edge at %llu ps", edge.input,
                   edge.level ? "rising" : "falling", static_cast<unsigned long long>(edge.ps));
     x.what = text;
-    if (x.epoch == NONE) continue;
     const Timeline line = timeline(x.epoch);
+    if (a + 2 >= line.cycles()) continue;
+    x.word = line.capture_word(a);
     x.event_time = line.tod_at(edge.ps);
-    x.first = line.cycle_at(edge.ps);
-    x.last = x.first + INTAKE_CYCLES;
+    x.first = a + 1;
+    x.last = a + 2 + INTAKE_CYCLES;
     if (x.last >= line.cycles()) {
       x.optional = true;
       x.last = line.cycles() - 1;
     }
     x.intake_ps = line.time(x.last);
-    // a control change close to the edge may or may not apply
-    for (const auto& change : event_ctrl) {
-      if (change.first + 20000 > edge.ps && change.first < edge.ps + 20000) x.optional = true;
-    }
     if (is_optional(edge.ps)) x.optional = true;
     out->push_back(x);
   }
@@ -301,17 +315,31 @@ bool QueueState::fits(const Expected& x, const Pop& pop, std::string* why) const
     return false;
   }
 
-  // ingress and event entries: some intake cycle must give both the time and the STEP flag
+  // event entries: the rule's time exactly, and within the bound of the true edge time
+  if (x.kind == 2) {
+    const double error = agr_model::time_word_error(pop.time, x.event_time);
+    if (pop.time != x.word || std::fabs(error) > EVENT_TOLERANCE_NS) {
+      char text[120];
+      std::snprintf(text, sizeof(text), "time (rule gives 0x%08x, %.3f ns from the edge)", x.word, error);
+      *why = text;
+      return false;
+    }
+    for (size_t k = x.first + 1; k <= x.last; ++k) {
+      if (window(x, k, x.first, got.step)) return true;
+    }
+    *why = "STEP";
+    return false;
+  }
+
+  // ingress entries: some intake cycle must give both the time and the STEP flag
   double best = 1e30;
   for (size_t k = x.first; k <= x.last; ++k) {
-    const double error = x.kind == 1
-        ? agr_model::time_word_error(pop.time, agr_model::ingress_time(x.sample, line.tod(k), line.res(k)))
-        : agr_model::time_word_error(pop.time, x.event_time);
-    const double tolerance = x.kind == 1 ? INGRESS_TOLERANCE_NS : EVENT_TOLERANCE_NS;
+    const double error =
+        agr_model::time_word_error(pop.time, agr_model::ingress_time(x.sample, line.tod(k), line.res(k)));
     bool step_ok = false;
     for (size_t j = low; j <= x.first && !step_ok; ++j) step_ok = window(x, k, j, got.step);
     if (std::fabs(error) < std::fabs(best)) best = error;
-    if (std::fabs(error) <= tolerance && step_ok) return true;
+    if (std::fabs(error) <= INGRESS_TOLERANCE_NS && step_ok) return true;
   }
   char text[80];
   std::snprintf(text, sizeof(text), "time off by %.3f ns or STEP", best);
@@ -464,9 +492,10 @@ class Queue {
     pending.insert(at, EventEdge{ps, input, level});
   }
 
+  // EVENT_CTRL applies to edges seen from the cycle after its access phase
   void event_ctrl(uint32_t value) {
     b.expect_write(REG_EVENT_CTRL, value, true, "EVENT_CTRL");
-    state->event_ctrl.push_back({b.now(), value});
+    state->event_ctrl.push_back(Control{b.epochs().size() - 1, b.phc_cycle(), value});
   }
 
   static std::string hex(uint32_t value) {
@@ -986,6 +1015,373 @@ void test_tsq_reset_rx(Bench& b, int port) {
 }
 
 // ----------------------------------------------------------------------------
+// 1PPS, strobe and event capture
+// ----------------------------------------------------------------------------
+void load_time(Bench& b, uint64_t seconds, uint32_t nanoseconds, uint32_t command = PHC_LOAD) {
+  b.write(REG_PHC_SEC_HI, static_cast<uint32_t>(seconds >> 32) & 0xFFFF);
+  b.write(REG_PHC_SEC_LO, static_cast<uint32_t>(seconds));
+  b.write(REG_PHC_NSEC, nanoseconds);
+  b.write(REG_PHC_CMD, command);
+  b.run_until([&] { return (b.read(REG_PHC_STATUS) & 1) == 0; }, 2000);
+}
+
+// rises of an output in cycles [from, to) of one core epoch against the expected cycles, and the
+// width of each pulse
+void check_pulses(Bench& b, const std::vector<Level>& seen, size_t epoch, size_t from, size_t to,
+                  const std::vector<size_t>& expected, size_t width, const std::string& name,
+                  bool some) {
+  std::vector<size_t> rises;
+  for (size_t k = 0; k < seen.size(); ++k) {
+    const Level& level = seen[k];
+    if (level.epoch != epoch || level.cycle < from || level.cycle >= to || !level.level) continue;
+    rises.push_back(level.cycle);
+    const bool ends = k + 1 < seen.size() && seen[k + 1].epoch == epoch;
+    const size_t high = ends ? seen[k + 1].cycle - level.cycle : 0;
+    if (ends && high != width) {
+      b.fail(name + " rose in cycle " + std::to_string(level.cycle) + " and stayed high " +
+             std::to_string(high) + " cycles, expected " + std::to_string(width));
+    }
+  }
+  std::vector<size_t> want;
+  for (size_t cycle : expected) {
+    if (cycle >= from && cycle < to) want.push_back(cycle);
+  }
+  if (rises != want) {
+    std::string text = name + " in cycles " + std::to_string(from) + " to " + std::to_string(to) + " rose in";
+    for (size_t cycle : rises) text += " " + std::to_string(cycle);
+    text += rises.empty() ? " none" : "";
+    text += ", the rule gives";
+    for (size_t cycle : want) text += " " + std::to_string(cycle);
+    text += want.empty() ? " none" : "";
+    b.fail(text);
+  }
+  std::printf("%s: %zu rises checked in cycles %zu to %zu\n", name.c_str(), rises.size(), from, to);
+  if (some && want.empty()) b.fail(name + ": the test produced no pulse to check in cycles " + std::to_string(from) +
+                           " to " + std::to_string(to));
+}
+
+// the error of each rise against its target, within the bound of the output edges; r is the largest
+// slew amount of the edges around the rise
+void check_edge_error(Bench& b, const Timeline& line, size_t cycle, Units target8, const std::string& name) {
+  if (cycle < 4 || cycle + 1 >= line.cycles()) return;
+  const double incr = static_cast<double>(line.incr8(cycle)) / 256.0;
+  double slew = 0;
+  for (size_t n = cycle - 3; n <= cycle; ++n) {
+    const double change = static_cast<double>(line.t8(n + 1) - line.t8(n)) / 256.0;
+    if (std::fabs(change - incr) > 8) return;  // a load or step edge: no bound
+    slew = std::max(slew, std::fabs(change - incr));
+  }
+  slew += 1.0 / 256;
+  const double error = static_cast<double>(line.t8(cycle) - target8) / 256.0;
+  if (error < -incr / 2 - 2 * slew || error >= incr / 2 + 3 * slew + 1.0 / 64) {
+    char text[160];
+    std::snprintf(text, sizeof(text), "%s rose in cycle %zu %.3f ns from its target, outside the bound",
+                  name.c_str(), cycle, error);
+    b.fail(text);
+  }
+}
+
+// o_pps across a load, a step, a slew, an increment change and the seconds rollover
+void test_event_pps(Bench& b) {
+  Queue q(b);
+  boot(b);
+  const size_t epoch = b.epochs().size() - 1;
+  const uint32_t width = 5;
+  b.expect_write(REG_PPS_WIDTH, width, true, "PPS_WIDTH");
+  b.expect_read(REG_PPS_WIDTH, width, "PPS_WIDTH");
+  b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
+  const size_t from = b.phc_cycle() + 2;
+
+  // counting through a second after a load
+  load_time(b, 5, 999998000);
+  b.run_core(1000);
+  expect_status(b, IRQ_PPS, true, "after a second passed");
+  b.expect_write(REG_IRQ_STATUS, IRQ_PPS, true, "IRQ_STATUS clear");
+
+  // a step forward lands short of the second, which is then counted
+  load_time(b, 9, 999990000);
+  load_time(b, 0, 8500, PHC_STEP);
+  b.run_core(1000);
+
+  // a step that passes over the second gives no pulse
+  load_time(b, 11, 999999000);
+  load_time(b, 0, 5000, PHC_STEP);
+  b.run_core(600);
+
+  // a slew running through the second
+  load_time(b, 20, 999998500);
+  b.write(REG_PHC_SLEW_RATE, 0x40000000);
+  b.write(REG_PHC_SLEW_TOTAL, 900);
+  b.write(REG_PHC_CMD, PHC_SLEW);
+  b.run_core(1000);
+  b.write(REG_PHC_SLEW_RATE, 0x7FFFFFFF);
+  b.write(REG_PHC_SLEW_TOTAL, static_cast<uint32_t>(-700));
+  b.write(REG_PHC_CMD, PHC_SLEW);
+  load_time(b, 21, 999999200);
+  b.run_core(1000);
+
+  // another increment, then a load backwards over an announced second
+  b.write(REG_PHC_INCR_FRAC, 0x40000000);
+  b.write(REG_PHC_INCR_NS, 3);
+  load_time(b, 30, 999998000);
+  b.run_core(900);
+  load_time(b, 30, 999999000);
+  b.run_core(900);
+  b.write(REG_PHC_INCR_FRAC, 0x8F5C28F6);
+  b.write(REG_PHC_INCR_NS, 2);
+
+  // the 48-bit seconds roll over
+  load_time(b, 0xFFFFFFFFFFFFull, 999998800);
+  b.run_core(800);
+
+  // a width written while running applies from the next pulse on; zero keeps o_pps low
+  b.expect_write(REG_PPS_WIDTH, 0, true, "PPS_WIDTH");
+  b.expect_write(REG_IRQ_STATUS, IRQ_PPS, true, "IRQ_STATUS clear");
+  const size_t quiet = b.phc_cycle() + 2;
+  load_time(b, 40, 999998800);
+  b.run_core(800);
+  expect_status(b, IRQ_PPS, true, "after a second passed with PPS_WIDTH 0");
+  const size_t end = b.phc_cycle();
+
+  auto state = q.state;
+  b.final_checks.push_back([&b, state, epoch, from, quiet, end, width] {
+    const Timeline line = state->timeline(epoch);
+    const auto expected = line.pps_cycles(from, state->step_epoch[epoch]);
+    check_pulses(b, state->pps, epoch, from, quiet, expected, width, "o_pps", true);
+    check_pulses(b, state->pps, epoch, quiet, end, {}, 0, "o_pps with PPS_WIDTH 0", false);
+    const Units second8 = static_cast<Units>(1000000000) << 8;
+    for (size_t cycle : expected) {
+      const Units target = (line.t8(cycle) + second8 / 2) / second8 * second8;
+      check_edge_error(b, line, cycle, target, "o_pps");
+    }
+  });
+}
+// o_strobe: an armed schedule against the rule of the output edges
+struct Arming {
+  size_t epoch;
+  size_t access;   // access cycle of the ARM write
+  Units target8;   // start, 2^-8 ns
+  uint32_t period;
+  size_t end;      // first cycle in which no pulse may rise after an ARM = 0 write
+  bool missed;     // the schedule is expected to end by a missed target
+};
+
+void strobe_expected(const QueueState& state, const Arming& arm, std::vector<size_t>* pulses,
+                     std::vector<Units>* targets, bool* missed) {
+  const Timeline line = state.timeline(arm.epoch);
+  const auto& epochs = state.step_epoch[arm.epoch];
+  Units target = arm.target8;
+  size_t from = arm.access;
+  *missed = false;
+  while (true) {
+    const size_t n = line.reached(target, from);
+    if (n + 2 >= std::min(line.cycles(), arm.end)) return;
+    if (n == arm.access || epochs[n] != epochs[n - 1]) {
+      *missed = true;
+      return;
+    }
+    pulses->push_back(n + 2);
+    targets->push_back(target);
+    if (arm.period == 0) return;
+    target += static_cast<Units>(arm.period) << 8;
+    from = n + 1;
+  }
+}
+
+class Strobe {
+ public:
+  explicit Strobe(Bench& bench, Queue& queue) : b(bench), state(queue.state) {}
+
+  void arm(uint64_t sec, uint32_t nsec, uint32_t period, bool missed = false) {
+    b.expect_write(REG_STROBE_SEC, static_cast<uint32_t>(sec), true, "STROBE_SEC");
+    b.expect_write(REG_STROBE_NSEC, nsec, true, "STROBE_NSEC");
+    b.expect_write(REG_STROBE_PERIOD, period, true, "STROBE_PERIOD");
+    b.expect_write(REG_STROBE_CTRL, 1, true, "STROBE_CTRL arm");
+    const Units target = (static_cast<Units>(sec) * 1000000000 + nsec) << 8;
+    arms->push_back(Arming{b.epochs().size() - 1, b.phc_cycle() - 1, target, period, ~size_t{0}, missed});
+  }
+
+  void disarm() {
+    b.expect_write(REG_STROBE_CTRL, 0, true, "STROBE_CTRL disarm");
+    arms->back().end = b.phc_cycle();
+  }
+
+  // ARM and STROBE_DISARM after a missed target
+  void expect_missed(const std::string& what) {
+    b.run_core(10);
+    b.expect_read(REG_STROBE_CTRL, 0, what + ": STROBE_CTRL");
+    expect_status(b, IRQ_STROBE_DISARM, true, what);
+    b.expect_write(REG_IRQ_STATUS, IRQ_STROBE_DISARM, true, "IRQ_STATUS clear");
+  }
+
+  void check(size_t from, size_t to) {
+    auto shared = state;
+    auto list = arms;
+    Bench& bench = b;
+    b.final_checks.push_back([&bench, shared, list, from, to] {
+      std::vector<size_t> all;
+      size_t epoch = 0;
+      for (const Arming& arm : *list) {
+        std::vector<size_t> pulses;
+        std::vector<Units> targets;
+        bool missed = false;
+        strobe_expected(*shared, arm, &pulses, &targets, &missed);
+        if (missed != arm.missed) {
+          bench.fail(std::string("strobe armed in cycle ") + std::to_string(arm.access) +
+                     (arm.missed ? ": the test expects a missed target, the rule gives none"
+                                 : ": the rule gives a missed target that the test does not expect"));
+        }
+        const Timeline line = shared->timeline(arm.epoch);
+        for (size_t k = 0; k < pulses.size(); ++k) check_edge_error(bench, line, pulses[k], targets[k], "o_strobe");
+        all.insert(all.end(), pulses.begin(), pulses.end());
+        epoch = arm.epoch;
+      }
+      std::sort(all.begin(), all.end());
+      check_pulses(bench, shared->strobe, epoch, from, to, all, 1, "o_strobe", true);
+    });
+  }
+
+  Bench& b;
+  std::shared_ptr<QueueState> state;
+  std::shared_ptr<std::vector<Arming>> arms = std::make_shared<std::vector<Arming>>();
+};
+
+void test_event_strobe(Bench& b) {
+  Queue q(b);
+  Strobe strobe(b, q);
+  boot(b);
+  b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
+  load_time(b, 50, 0);
+  const size_t from = b.phc_cycle();
+
+  // refusals
+  b.expect_write(REG_STROBE_NSEC, 1000000000, false, "STROBE_NSEC of 10^9");
+  b.expect_write(REG_STROBE_PERIOD, 31, false, "STROBE_PERIOD of 31");
+  b.expect_write(REG_STROBE_PERIOD, 1000000001, false, "STROBE_PERIOD above 10^9");
+  b.expect_write(REG_STROBE_PERIOD, 32, true, "STROBE_PERIOD of 32");
+
+  // a periodic schedule with a slew under it, ended by ARM = 0
+  strobe.arm(50, 3000, 777);
+  b.expect_read(REG_STROBE_NSEC, 3000, "STROBE_NSEC before the first pulse");
+  b.expect_write(REG_STROBE_SEC, 51, false, "STROBE_SEC write while armed");
+  b.expect_write(REG_STROBE_PERIOD, 500, false, "STROBE_PERIOD write while armed");
+  b.run_core(2500);
+  b.write(REG_PHC_SLEW_RATE, 0x20000000);
+  b.write(REG_PHC_SLEW_TOTAL, 400);
+  b.write(REG_PHC_CMD, PHC_SLEW);
+  b.run_core(2500);
+  strobe.disarm();
+  b.run_core(400);
+  expect_status(b, IRQ_STROBE_DISARM, false, "after ARM = 0");
+
+  // a step over the next target misses it
+  load_time(b, 60, 0);
+  strobe.arm(60, 2000, 1000, true);
+  b.run_core(1500);
+  load_time(b, 0, 3000, PHC_STEP);
+  strobe.expect_missed("after a step over the target");
+
+  // a load backwards keeps the schedule
+  load_time(b, 70, 0);
+  strobe.arm(70, 2000, 500);
+  b.run_core(1200);
+  load_time(b, 70, 500);
+  b.run_core(1500);
+  strobe.disarm();
+
+  // one shot, and a start already passed at arming
+  strobe.arm(70, 10000, 0);
+  b.run_core(2500);
+  b.expect_read(REG_STROBE_CTRL, 0, "STROBE_CTRL after a one-shot pulse");
+  expect_status(b, IRQ_STROBE_DISARM, false, "after a one-shot pulse");
+  strobe.arm(70, 1000, 400, true);
+  strobe.expect_missed("after arming with a start already passed");
+  b.run_core(100);
+  strobe.check(from, b.phc_cycle());
+}
+
+// event captures of both inputs and both edges, enables, and a step between capture and intake
+void test_event_capture(Bench& b) {
+  Queue q(b);
+  boot(b);
+  load_time(b, 3, 999990000);
+  const uint32_t controls[] = {0x3, 0x7, 0xB, 0xE, 0x1, 0x0, 0xF};
+  uint64_t at = b.now() + 50000;
+  for (uint32_t control : controls) {
+    q.event_ctrl(control);
+    at = std::max(at, b.now() + 20000);
+    const int count = std::max(2, TSQ_DEPTH / 4);
+    for (int k = 0; k < count; ++k) {
+      for (int input = 0; input < 2; ++input) {
+        at += std::uniform_int_distribution<uint64_t>(6000, 40000)(b.rng);
+        q.event_at(at, input, (k & 1) == 0);
+      }
+    }
+    b.run_until([&] { return b.now() > at + 20000; }, 100000);
+    q.drain();
+    if (control == 0xB) {
+      // a step while entries are taken in
+      b.write(REG_PHC_SEC_LO, 0);
+      b.write(REG_PHC_NSEC, 100);
+      b.write(REG_PHC_CMD, PHC_STEP);
+    }
+  }
+  expect_status(b, IRQ_EVENT, true, "after captures");
+  expect_drops(b, q, 0, "event captures");
+  if (q.state->pops.empty()) b.fail("no event entry popped");
+}
+
+// the event unit's interrupt causes
+void test_event_irq(Bench& b) {
+  Queue q(b);
+  Strobe strobe(b, q);
+  boot(b);
+  b.expect_write(REG_PPS_WIDTH, 3, true, "PPS_WIDTH");
+  const uint32_t nsec = 999999700;
+  auto second = [&] {
+    b.write(REG_PHC_SEC_LO, 7);
+    b.write(REG_PHC_NSEC, nsec);
+    b.write(REG_PHC_CMD, PHC_LOAD);
+    return b.core_cycle();
+  };
+  clear_race(b, q, IRQ_PPS, "PPS", second, [&] { b.run_core(900); });
+
+  // a missed strobe start
+  b.expect_write(REG_IRQ_ENABLE, IRQ_STROBE_DISARM, true, "IRQ_ENABLE");
+  load_time(b, 8, 500000);
+  strobe.arm(8, 1000, 0, true);
+  strobe.expect_missed("after arming with a start already passed");
+  check_irq_line(b, q, "after STROBE_DISARM");
+
+  // an event capture
+  b.expect_write(REG_IRQ_ENABLE, IRQ_EVENT, true, "IRQ_ENABLE");
+  q.event_ctrl(0x2);
+  q.event_at(b.now() + 10000, 1, true);
+  b.run_core(40);
+  expect_status(b, IRQ_EVENT, true, "after an event capture");
+  check_irq_line(b, q, "after EVENT");
+  b.expect_write(REG_IRQ_STATUS, IRQ_EVENT, true, "IRQ_STATUS clear");
+  check_irq_line(b, q, "after clearing EVENT");
+  q.drain();
+}
+
+// LOCK_LOST when a locked port's receive reset drops RX_LOCKED
+void test_irq_lock_lost(Bench& b) {
+  Queue q(b);
+  boot(b);
+  if (!wait_locked(b)) return;
+  b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
+  expect_status(b, IRQ_LOCK_LOST, false, "while locked");
+  b.expect_write(REG_IRQ_ENABLE, IRQ_LOCK_LOST, true, "IRQ_ENABLE");
+  b.rx_reset(NUM_PORTS - 1, 6);
+  b.run_core(200);
+  expect_status(b, IRQ_LOCK_LOST, true, "after a receive reset of a locked port");
+  check_irq_line(b, q, "after LOCK_LOST");
+  b.expect_write(REG_IRQ_STATUS, IRQ_LOCK_LOST | IRQ_COMMIT_DROP, true, "IRQ_STATUS clear");
+  check_irq_line(b, q, "after clearing LOCK_LOST");
+}
+
+// ----------------------------------------------------------------------------
 // Registration
 // ----------------------------------------------------------------------------
 const RegisterTest tests[] = {
@@ -1000,6 +1396,11 @@ const RegisterTest tests[] = {
     {"tsq_reset_rx1", [](Bench& b) { test_tsq_reset_rx(b, 1 % NUM_PORTS); }},
     {"tsq_reset_rx2", [](Bench& b) { test_tsq_reset_rx(b, 2 % NUM_PORTS); }},
     {"tsq_reset_rx3", [](Bench& b) { test_tsq_reset_rx(b, 3 % NUM_PORTS); }},
+    {"event_pps", test_event_pps},
+    {"event_strobe", test_event_strobe},
+    {"event_capture", test_event_capture},
+    {"event_irq", test_event_irq},
+    {"irq_lock_lost", test_irq_lock_lost},
     {"tsq_depth8", [](Bench& b) { depth_test(b, 8); }},
     {"tsq_depth64", [](Bench& b) { depth_test(b, 64); }},
 };

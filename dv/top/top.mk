@@ -13,7 +13,7 @@ TOP_SEED     ?=
 # queue, event unit, counter and interrupt tests (tests_queue.cpp)
 TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_race tsq_irq \
                    tsq_counters tsq_reset_core tsq_reset_rx0 tsq_reset_rx1 tsq_reset_rx2 \
-                   tsq_reset_rx3
+                   tsq_reset_rx3 event_pps event_strobe event_capture event_irq irq_lock_lost
 
 # tests that run on the TSQ_DEPTH = 8 and 64 builds
 TOP_TSQ8_TESTS  := tsq_depth8

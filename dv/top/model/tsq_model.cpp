@@ -10,13 +10,9 @@ namespace agr_model {
 namespace {
 
 constexpr int64_t NS_PER_SEC = 1000000000;
-constexpr int64_t WORD_SPAN_NS = 4 * NS_PER_SEC;  // the time word keeps seconds bits 1:0
 constexpr Units UNITS_PER_NS = static_cast<Units>(1) << 32;
 constexpr Units UNITS_PER_SEC = UNITS_PER_NS * NS_PER_SEC;
 constexpr uint32_t LATENCY_MASK = (1u << 24) - 1;
-
-// largest regular step of the time of day between two cycles: three nanoseconds plus a full slew
-constexpr Units REGULAR_STEP = 4 * UNITS_PER_NS;
 
 uint16_t be16(const std::vector<uint8_t>& bytes, size_t at) {
   return static_cast<uint16_t>((bytes[at] << 8) | bytes[at + 1]);
@@ -60,16 +56,6 @@ uint32_t time_word(Units units) {
   const Units rounded = floor_mod(units + UNITS_PER_NS / 2, UNITS_PER_SEC * 4) / UNITS_PER_NS;
   const int64_t ns = static_cast<int64_t>(rounded);
   return static_cast<uint32_t>(((ns / NS_PER_SEC) << 30) | (ns % NS_PER_SEC));
-}
-
-int64_t time_word_diff(uint32_t a, uint32_t b) {
-  auto span_ns = [](uint32_t word) {
-    return static_cast<int64_t>(word >> 30) * NS_PER_SEC + (word & 0x3FFFFFFF);
-  };
-  int64_t diff = (span_ns(a) - span_ns(b)) % WORD_SPAN_NS;
-  if (diff < -WORD_SPAN_NS / 2) diff += WORD_SPAN_NS;
-  if (diff >= WORD_SPAN_NS / 2) diff -= WORD_SPAN_NS;
-  return diff;
 }
 
 double time_word_error(uint32_t word, Units units) {
@@ -144,13 +130,6 @@ size_t Timeline::cycle_at(uint64_t ps) const {
   return static_cast<size_t>(found - time_.begin());
 }
 
-double Timeline::res_at(uint64_t ps) const {
-  const size_t n = std::min(cycle_at(ps), time_.size() - 1);
-  if (n == 0 || n + 1 >= res_.size()) return static_cast<double>(res_[n]);
-  const double part = static_cast<double>(ps - time_[n - 1]) / static_cast<double>(time_[n] - time_[n - 1]);
-  return static_cast<double>(res_[n]) + part * static_cast<double>(res_[n + 1] - res_[n]);
-}
-
 Units Timeline::tod_at(uint64_t ps) const {
   const size_t n = std::min(cycle_at(ps), time_.size() - 1);
   if (n == 0 || n + 1 >= tod_.size()) return tod_units(tod_[n]);
@@ -160,26 +139,33 @@ Units Timeline::tod_at(uint64_t ps) const {
   return low + (high - low) * part / static_cast<Units>(time_[n] - time_[n - 1]);
 }
 
-std::vector<size_t> Timeline::second_edges(size_t first) const {
-  std::vector<size_t> edges;
-  for (size_t n = std::max<size_t>(first, 1); n < tod_.size(); ++n) {
-    const Units before = tod_units(tod_[n - 1]);
-    const Units after = tod_units(tod_[n]);
-    if (tod_[n].sec == tod_[n - 1].sec || after <= before || after - before > REGULAR_STEP) continue;
-    const Units boundary = static_cast<Units>(tod_[n].sec) * UNITS_PER_SEC;
-    edges.push_back(boundary - before < after - boundary ? n - 1 : n);
-  }
-  return edges;
+Units Timeline::t8(const Tod& tod) { return tod_units(tod) >> 24; }
+
+Units Timeline::incr8(size_t n) const {
+  const size_t at = std::min(n, res_.size() - 2);
+  return static_cast<Units>((res_[at + 1] - res_[at]) >> 8);
 }
 
-size_t Timeline::nearest_edge(Units target, size_t first) const {
-  for (size_t n = std::max<size_t>(first, 1); n < tod_.size(); ++n) {
-    const Units before = tod_units(tod_[n - 1]);
-    const Units after = tod_units(tod_[n]);
-    if (after < target || before >= target || after - before > REGULAR_STEP) continue;
-    return target - before < after - target ? n - 1 : n;
+size_t Timeline::reached(Units target8, size_t first) const {
+  for (size_t n = first; n < tod_.size(); ++n) {
+    if (t8(n) + lead8(n) >= target8) return n;
   }
   return tod_.size();
+}
+
+std::vector<size_t> Timeline::pps_cycles(size_t first, const std::vector<uint8_t>& epochs) const {
+  std::vector<size_t> cycles;
+  const Units second8 = static_cast<Units>(NS_PER_SEC) << 8;
+  auto holds = [&](size_t n) { return floor_mod(t8(n), second8) + lead8(n) >= second8; };
+  for (size_t n = std::max<size_t>(first, 1); n < tod_.size() && n < epochs.size(); ++n) {
+    if (holds(n) && !holds(n - 1) && epochs[n] == epochs[n - 1]) cycles.push_back(n + 2);
+  }
+  return cycles;
+}
+
+uint32_t Timeline::capture_word(size_t a) const {
+  const Units twice = 2 * t8(a + 1) - 3 * incr8(a + 1);
+  return time_word(twice << 23);
 }
 
 }  // namespace agr_model

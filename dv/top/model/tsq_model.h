@@ -31,9 +31,6 @@ TsqTag unpack_tag(uint32_t word);
 uint32_t time_word(Units units);
 Units tod_units(const Tod& tod);
 
-// signed difference a - b of two time words in nanoseconds, modulo 4 s
-int64_t time_word_diff(uint32_t a, uint32_t b);
-
 // nanoseconds of a time word minus a time in 2^-32 ns, modulo 4 s
 double time_word_error(uint32_t word, Units units);
 
@@ -71,19 +68,27 @@ class Timeline {
   size_t cycles() const { return time_.size(); }
   bool covers(uint64_t ps) const;
   size_t cycle_at(uint64_t ps) const;   // cycle n with time[n-1] < ps <= time[n]
-  double res_at(uint64_t ps) const;     // residence counter as a continuous function, 2^-16 ns
   Units tod_at(uint64_t ps) const;      // time of day as a continuous function
   const Tod& tod(size_t n) const { return tod_[n]; }
   uint64_t res(size_t n) const { return res_[n]; }
   uint64_t time(size_t n) const { return time_[n]; }
 
-  // cycles whose time of day is nearest a whole second, from cycle first on; a
-  // second passed by a load or step edge is not listed
-  std::vector<size_t> second_edges(size_t first) const;
+  // The event unit's view: the time of day and the increment of cycle n truncated to 2^-8 ns, and
+  // its edge lead 2 * I + floor(I / 2)
+  static Units t8(const Tod& tod);
+  Units t8(size_t n) const { return t8(tod_[n]); }
+  Units incr8(size_t n) const;
+  Units lead8(size_t n) const { return 2 * incr8(n) + incr8(n) / 2; }
 
-  // cycle whose time of day is nearest target, searched from cycle first on;
-  // returns cycles() when the time of day never reaches it
-  size_t nearest_edge(Units target, size_t first) const;
+  // first cycle from first on in which target (2^-8 ns) is reached, or cycles()
+  size_t reached(Units target8, size_t first) const;
+
+  // cycles in which o_pps is first visible high: A_n holds, A_{n-1} does not, and E_n is no load or
+  // step edge (epochs[n] differs from epochs[n-1] after one)
+  std::vector<size_t> pps_cycles(size_t first, const std::vector<uint8_t>& epochs) const;
+
+  // time word of an event capture whose change the first synchronizer stage took at edge E_a
+  uint32_t capture_word(size_t a) const;
 
  private:
   const std::vector<uint64_t>& res_;
