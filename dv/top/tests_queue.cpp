@@ -516,27 +516,26 @@ void boot(Bench& b) {
   b.expect_read(REG_ID, ID_VALUE, "ID after reset");
 }
 
+// one action nibble per messageType: OP from ops, QUEUE and ASYM from the bit masks
 Settings actions(uint32_t latency, std::initializer_list<int> ops, uint32_t queue_bits,
                  uint32_t asym_bits = 0, int32_t asym = 0) {
-  Settings settings;
-  settings.latency = latency;
-  settings.asym = asym;
-  int type = 0;
-  for (int op : ops) {
-    settings.actions[type].op = op;
-    settings.actions[type].enqueue = (queue_bits >> type) & 1;
-    settings.actions[type].asym = (asym_bits >> type) & 1;
-    type++;
+  Settings settings = make_settings(latency, asym, PASS);
+  const std::vector<int> list(ops);
+  for (size_t type = 0; type < list.size(); ++type) {
+    settings.actions[type] = agr_model::Action{((queue_bits >> type) & 1) != 0, list[type],
+                                               ((asym_bits >> type) & 1) != 0};
   }
   return settings;
 }
 
+// the same actions on every port, with latencies of their own
 void commit_all(Bench& b, const Settings& tx, const Settings& rx) {
   for (int port = 0; port < NUM_PORTS; ++port) {
-    Settings port_tx = tx, port_rx = rx;
-    port_tx.latency += 0x111 * port;
-    port_rx.latency += 0x333 * port;
-    b.commit(port, port_tx, port_rx);
+    auto shifted = [port](Settings settings, uint32_t step) {
+      settings.latency += step * static_cast<uint32_t>(port);
+      return settings;
+    };
+    b.commit(port, shifted(tx, 0x111), shifted(rx, 0x333));
   }
 }
 
