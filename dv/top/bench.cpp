@@ -7,12 +7,16 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <sstream>
 #include <type_traits>
 
 #include "Vagr_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace bench {
 
@@ -162,7 +166,13 @@ Bench::Bench(const std::string& test, uint32_t seed, int argc, char** argv)
   top_->eval();
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+#if VM_COVERAGE
+  // the coverage run names its data file; a plain run writes none
+  if (const char* file = std::getenv("AGR_COVERAGE_FILE")) context_->coveragep()->write(file);
+#endif
+}
 
 void Bench::set_rx_ppm(int port, double ppm) {
   // positive offsets make the receive clock faster than the core clock
