@@ -826,7 +826,6 @@ is counted exactly.
 o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
 writing one. A set event in the same cycle as a clearing write leaves the bit set.
 
-<<<<<<< ours
 Event unit
 ==========
 
@@ -850,61 +849,10 @@ reached.
 When no load or step takes effect at E_{n+1} or E_{n+2} and the increment does not change between E_n and
 E_{n+2}, the error e = T_{n+2} − t of the rising edge is bounded as shown below. Without a slew the pulse
 therefore rises at the core edge whose time of day is nearest the target.
-=======
-Two-step queue
-==============
-
-Entries and sources
--------------------
-
-The queue holds TSQ_DEPTH entries that every port shares. An entry is a tag in the TSQ_TAG layout and a time
-word in the TSQ_TIME layout. Only the bits that can be non-zero are stored, so the PORT field takes
-max(clog2(NUM_PORTS), 1) bits and an entry is 63 bits at four ports and 64 bits at eight. The sources and the
-fields they give are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Source
-     - Offered
-     - Tag
-     - Time word
-   * - Egress path of port p
-     - o_ts_valid pulse
-     - KIND 0, DIR 0, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
-     - Seconds bits 1:0 and nanoseconds of the egress time-of-day operand
-   * - Ingress path of port p
-     - o_ts_valid pulse, through the port's mailbox
-     - KIND 0, DIR 1, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
-     - Ingress time (section 12.3)
-   * - Event input e
-     - Capture pulse of agr_event
-     - KIND 1, DIR 0, PORT e, TYPE, DOMAIN and SEQ_ID zero
-     - Captured time word
-
-STEP is set when the step epoch of the entry differs from the core step epoch in the entry's intake cycle. The
-entry's epoch is the one that the path sampled in the frame's sample cycle, or the one that agr_event gave
-with the capture.
-
-Intake
-------
-
-Each egress path and each event input has a one-entry holding register, and each ingress path has a mailbox
-(section 12.4). A source that offers an entry while its holding register still waits drops the new entry and
-counts it, and the waiting entry keeps its place. When the waiting entry is granted in the same cycle, the new
-entry takes the register.
-
-An arbiter grants one entry per cycle in a fixed order: the mailboxes of ports 0 to NUM_PORTS−1, then the
-egress holding registers of ports 0 to NUM_PORTS−1, then event inputs 0 and 1. A mailbox entry can therefore
-wait at most NUM_PORTS−1 cycles. Every entry then passes the same pipeline, so entries are written in the
-order of their grants. The cycle numbers used by verification are given below, counted from the cycle g of
-the grant.
->>>>>>> theirs
-
-.. list-table::
-   :header-rows: 1
-
-<<<<<<< ours
    * - Case
      - Bound of e
    * - No slew
@@ -941,86 +889,10 @@ of day are ignored. A target whose seconds are 2^31 or more ahead of the time-of
 counts as reached, so such a start is missed at arming.
 
 The strobe is controlled as listed below. E is the edge that ends the access phase of the write.
-=======
-   * - Cycle
-     - Event
-   * - c, c+1
-     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1
-   * - g
-     - Grant. A mailbox entry is granted in the first cycle in which its core side shows it, unless an
-       earlier mailbox in the order is granted
-   * - g+1
-     - Intake cycle. The time of day, the residence counter and the step epoch of this cycle are used
-   * - g+3
-     - Write, or refusal when COUNT equals TSQ_DEPTH in this cycle. TSQ_PUSH or TSQ_DROP is raised
-   * - g+4
-     - COUNT includes the entry, and a TSQ_TAG read can return it
-
-A TSQ_TAG read in the write cycle does not make room for the entry: a queue that is full at the start of the
-cycle refuses it. The read pops the head as it was before the write, so an empty queue answers that read
-with PSLVERR and holds the new entry afterwards.
-
-Ingress time
-------------
-
-Let T and R be the time of day and the residence counter in the intake cycle and a the ingress correction
-operand of the frame. Only bits 39:8 of R and a are used (2^-8 ns units). The residence since arrival is
-d = (R[39:8] − a[39:8]) mod 2^32, taken as a signed 32-bit number, so it covers ±8.38 ms. The time word is then
-computed as listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Value
-   * - Fine time
-     - y = (T.nsec × 256 + T.frac[31:24]) − d
-   * - Nanoseconds
-     - n = floor((y + 128) / 256), so a tie rounds up
-   * - Borrow
-     - n < 0 gives n + 10^9 and seconds bits 1:0 minus 1, modulo 4
-   * - Carry
-     - n ≥ 10^9 gives n − 10^9 and seconds bits 1:0 plus 1, modulo 4
-   * - Time word
-     - Seconds bits 1:0 of T with the borrow or carry, and n
-
-Because T and R advance by the same increment, the result does not depend on the intake cycle as long as no
-load, step or slew falls between arrival and intake. The truncation of T and R to 2^-8 ns can still move a
-result by 1 ns when y + 128 lies within 2^-8 ns of a multiple of 256. Egress and event time words take the
-same fold with d = 0, which leaves every nanoseconds value below 10^9 unchanged.
-
-Ingress mailbox
----------------
-
-The receive side of the mailbox captures the entry in the cycle of o_ts_valid: the tag fields, bits 39:8 of
-o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
-two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
-side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
-free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
-
-An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
-the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,
-which frames of 64 bytes or more always give.
-
-Drops and interrupts
---------------------
-
-TSQ_DROPS counts every dropped entry: a refusal by a full queue, a new entry at a waiting holding register and
-a new entry at a mailbox that is not free. Several drops in one cycle add their number. The count is 32 bits,
-wraps and is cleared only by the core reset. TSQ_DROP is raised in every cycle with at least one drop and
-TSQ_PUSH in every cycle with a write.
-
-Queue resets
-------------
-
-The effect of each reset on the queue is given below. The mailbox relies on the minimum reset lengths of
-section 3.
->>>>>>> theirs
-
-.. list-table::
-   :header-rows: 1
-
-<<<<<<< ours
    * - Event
      - Effect
    * - STROBE_CTRL write with ARM = 1 while disarmed
@@ -1056,32 +928,10 @@ and on which edge. Let the input change at time τ and let E_a be the first core
 first synchronizer stage takes the new level. The edge is seen in cycle a+1, and when it is the selected
 edge of an enabled input the unit drives a one-cycle pulse on o_capture_valid in cycle a+2 and sets the EVENT
 interrupt cause one cycle later. The capture carries the time and step epoch below.
-=======
-   * - Reset
-     - Effect on the queue
-   * - Core
-     - Clears the queue, the holding registers, the pipeline, TSQ_TIME, TSQ_DROPS and the core side of every
-       mailbox. Each receive side sees the core reset through a two-stage synchronizer and drops its held
-       entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
-       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
-   * - Receive, port p
-     - Drops the entry in port p's mailbox and does not count it, unless the core had granted it before the
-       reset reached the core side (two or three core cycles). The receive side takes no entry during the reset
-       or in the first four cycles after it, and counts none. While the receive side is in reset, the core side
-       follows its request toggle, so no entry appears when the reset ends. Other ports are not affected.
-
-No source can create an entry in the queue by a reset alone, and no entry is written twice.
-
-Block interface
----------------
-
-The ports of agr_tsq are listed below. Every port is in the core domain.
->>>>>>> theirs
 
 .. list-table::
    :header-rows: 1
 
-<<<<<<< ours
    * - Output
      - Value
    * - o_capture_time
@@ -1099,50 +949,6 @@ E_{a+1} gives C in the new time scale together with the new epoch.
 Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
 carry the same time. Edges seen in cycles 1 and 2 after the core reset, numbered as for the time-of-day
 clock, are ignored while the synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
-=======
-   * - Port
-     - Dir
-     - Width
-     - Description
-   * - i_clk, i_rst_n
-     - in
-     - 1, 1
-     - Core clock and reset
-   * - i_reg, o_reg_rdata, o_reg_err
-     - in, out, out
-     - reg_req_t, 32, 1
-     - Register request for offsets 0x180 to 0x18C, with combinational read data and PSLVERR
-   * - o_push, o_drop
-     - out
-     - 1, 1
-     - TSQ_PUSH and TSQ_DROP pulses
-   * - i_tod, i_res, i_epoch
-     - in
-     - tod_t, corr_t, epoch_t
-     - Time of day, residence counter and binary step epoch
-   * - i_tx_valid, i_tx_desc, i_tx_tod, i_tx_epoch
-     - in
-     - 1, frame_desc_t, tod_ns_t, epoch_t per port
-     - Egress timestamp outputs of each path
-   * - i_rx_valid, i_rx_tag, i_rx_corr, i_rx_epoch
-     - in
-     - 1, tsq_tag_t, corr_t, epoch_t per port
-     - Core side of each mailbox. The entry is offered while i_rx_valid is high, and only TYPE, DOMAIN,
-       SEQ_ID and bits 39:8 of i_rx_corr are read. The mailbox lowers i_rx_valid in the cycle after
-       o_rx_take, and a level that stays high offers the next entry
-   * - o_rx_take
-     - out
-     - 1 per port
-     - Grant of a mailbox entry, one cycle
-   * - i_rx_drop
-     - in
-     - 1 per port
-     - One dropped ingress entry, one cycle
-   * - i_event_valid, i_event_time, i_event_epoch
-     - in
-     - 1, tsq_time_t, epoch_t per input
-     - Event captures of agr_event
->>>>>>> theirs
 
 Two-step queue
 ==============
