@@ -210,3 +210,113 @@ The cases of the second reading are listed below.
      - The intake serves mailboxes before egress and event entries, and each acknowledge is launched two
        cycles before its data is taken.
      - planned (queue not built)
+
+Review of the path redesign for area
+====================================
+
+The redesign splits the field checks and placement of agr_edit into agr_place, builds the time operands in
+halves, resets only R5, R6 and the fill marks of the delay line, and moves the timestamp outputs onto the
+counter event (branch edit at e2ac72e). It also rebuilds agr_fcs around one data matrix with late lanes
+taken from R6, and agr_csum around one shared sum (branch fcs at 1400aea). The RTL of both branches was read
+against the specification, and the cases of the review brief were worked through agr_place, agr_edit,
+agr_tscalc, agr_csum and agr_fcs. The two branches were then merged without a commit, and tb_agr_path was
+run on the merged RTL in the simulator with directed cases added to a copy of it: a computed zero UDP/IPv4
+checksum (four frames, both start lanes, add and insert), UDP/IPv6 trailers at line offsets 2040 to 2047,
+L2 and UDP/IPv4 frames of 64 to 84 bytes with zero to two tags in both lanes and every second FCS wrong, and a
+reset of five to nine cycles at eleven points in and after a frame with a start in the first cycle after it.
+Seeds 1 to 61 were run with these cases. The unit testbenches of agr_fcs and agr_csum passed at seed 1. The
+top-level tests, the formal proofs and the mutants were not run, and no layout was made.
+
+The synthesis figures measured on each branch are listed below. The egress path alone is make synth-path,
+and the default build is make synth. The worst slack is by ideal clocks before repair. The synthesis
+estimate of the layout meets the clock on every line, with 16 ps (main), 0 ps (edit) and 1 ps (merged) to
+spare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Build
+     - Path cells
+     - Path flip-flops
+     - Eight paths, cells
+     - Eight paths, flip-flops
+     - Default build, cells and flip-flops
+     - Worst slack
+   * - main
+     - 8,836
+     - 940
+     - 64,229
+     - 7,116
+     - 90,583 and 13,534
+     - −180 ps
+   * - edit
+     - 8,025
+     - 919
+     - 63,247
+     - 7,304
+     - 89,570 and 13,722
+     - −297 ps
+   * - fcs
+     - 7,805
+     - 939
+     - not run
+     - not run
+     - not run
+     - −48 ps (path)
+   * - edit and fcs merged
+     - 6,921
+     - 918
+     - 53,303
+     - 7,285
+     - 79,575 and 13,703
+     - −338 ps
+
+The figures that the branches state in the known-issues list agree with these runs: 89,570 cells, 63,247 in
+the paths, 13,722 flip-flops and −297 ps on edit, and 1,368 cells of agr_fcs, 879 of agr_csum and −48 ps on
+fcs. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A UDP/IPv6 candidate with a trailer at line offset 2042, 2045 or 2046, with add and QUEUE, on either
+       path. The trailer fits below 2047 and is written, and the FCS is right, but the frame is counted
+       errored and offers no queue entry. The word index saturates at 255, so the trailer check of agr_place
+       runs again on the FCS word and fails on the idles after the terminate. A trailer at 2040 passes, and
+       main fails in the same way.
+     - Serious
+     - The trailer check keeps a passed flag, as the other fields do, so a saturated word index cannot
+       repeat it.
+     - planned (tb_agr_path, trailers at line offsets 2040 to 2047, with the reference taking a trailer
+       beyond 2047 as none)
+   * - 2
+     - tb_agr_path fails on edit at seeds 21, 22, 32 and 51. An error character sits on domainNumber
+       (byte H+4), which cuts no field, and the reference expects the domain byte as it was before the
+       error was placed, while the path reports 0xFE from the line. The reference takes sequenceId from the
+       line.
+     - Minor
+     - The reference takes the domain from the line as well. The specification does not give the tag of a
+       frame with a control character in domainNumber or sequenceId, and it should say so.
+     - planned (tb_agr_path at several seeds)
+   * - 3
+     - The eight paths of the default build hold 7,304 flip-flops on edit and 7,285 merged, against 7,116
+       on main, although an egress path alone falls from 940 to 919. Each ingress path now keeps its own new
+       correctionField (64 bits) and the queue share of its operand and epoch (34 bits).
+     - Serious
+     - Open. The flip-flop limit of 10,000 was already missed on main, and the redesign moves it further
+       away.
+     - make synth
+   * - 4
+     - The specification on main, and on edit since its merge of main, holds four unresolved merge blocks
+       where the event unit and the two-step queue sections meet, so parts of both are interleaved and the
+       queue section is printed twice.
+     - Minor
+     - The blocks are resolved to one text.
+     - planned (a check for merge markers in the documents)
