@@ -219,7 +219,8 @@ halves, resets only R5, R6 and the fill marks of the delay line, and moves the t
 counter event (branch edit at e2ac72e). It also rebuilds agr_fcs around one data matrix with late lanes
 taken from R6, and agr_csum around one shared sum (branch fcs at 1400aea). The RTL of both branches was read
 against the specification, and the cases of the review brief were worked through agr_place, agr_edit,
-agr_tscalc, agr_csum and agr_fcs. The two branches were then merged without a commit, and tb_agr_path was
+agr_tscalc, agr_csum and agr_fcs. The two branches were then merged without a commit (edit at 7153736 and fcs at 1bd6649, whose later
+commits change only documents and one comment), and tb_agr_path was
 run on the merged RTL in the simulator with directed cases added to a copy of it: a computed zero UDP/IPv4
 checksum (four frames, both start lanes, add and insert), UDP/IPv6 trailers at line offsets 2040 to 2047,
 L2 and UDP/IPv4 frames of 64 to 84 bytes with zero to two tags in both lanes and every second FCS wrong, and a
