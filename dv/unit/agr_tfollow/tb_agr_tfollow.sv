@@ -637,8 +637,10 @@ module tb_agr_tfollow;
 
   task automatic rx_reset_in_handshake();
     int lost_before;
+    bit was_locked;
     phase = "receive reset in a snapshot handshake";
     lost_before = n_lost;
+    was_locked = watch_locked;
     rx_reset_begin();
     rx_reset_end(5);
     wait_ack();
@@ -646,36 +648,40 @@ module tb_agr_tfollow;
     rx_reset_end(5);
     @(posedge rx_clk);
     wait_lock(LOCK_TIME, phase);
-    expect_lost(lost_before, 1, phase);
+    expect_lost(lost_before, int'(was_locked), phase);
     measure(SHORT_MEASURE, int'(rx_ppm), 1'b0);
   endtask
 
   task automatic core_reset_in_handshake();
     int lost_before;
+    bit was_locked;
     phase = "core reset in a snapshot handshake";
     lost_before = n_lost;
+    was_locked = watch_locked;
     rx_reset_begin();
     rx_reset_end(5);
     wait_ack();
     core_reset(4);
     @(posedge clk);
     wait_lock(LOCK_TIME, phase);
-    expect_lost(lost_before, 1, phase);
+    expect_lost(lost_before, int'(was_locked), phase);
     measure(SHORT_MEASURE, int'(rx_ppm), 1'b0);
   endtask
 
   // new settings taken in during a receive reset
   task automatic run_gains(input tf_cfg_t settings, input longint limit, input string what);
     int lost_before;
+    bit was_locked;
     phase = what;
     lost_before = n_lost;
+    was_locked = watch_locked;
     rx_reset_begin();
     @(posedge clk);
     cfg <= settings;
     rx_reset_end(pick(5, 12));
     @(posedge rx_clk);
     wait_lock(limit, what);
-    expect_lost(lost_before, 1, what);
+    expect_lost(lost_before, int'(was_locked), what);
     measure(SHORT_MEASURE, int'(rx_ppm), 1'b0);
   endtask
 
