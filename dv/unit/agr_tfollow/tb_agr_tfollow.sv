@@ -393,8 +393,9 @@ module tb_agr_tfollow;
     end
 
     if (rst_n && !core_reset_edge) begin
-      // hold after 1,563 core cycles without a heartbeat toggle
-      if (heartbeat !== heartbeat_core) begin
+      // hold after 1,563 core cycles without a heartbeat toggle or a rising
+      // acknowledge
+      if (heartbeat !== heartbeat_core || snap_ack && !ack_core) begin
         heartbeat_gap = 0;
         held_since_toggle = 1'b0;
       end else begin
@@ -408,6 +409,8 @@ module tb_agr_tfollow;
         held_since_toggle = 1'b1;
         ack_since_hold = 1'b0;
         hold_after_ack = 0;
+        seen_unlocked = 1'b0;
+        relocked = 1'b0;
       end
       if (!hold && !held_since_toggle && heartbeat_gap == HOLD_CYCLES + HOLD_SLACK + 1) begin
         fail("no hold after 4 us without a heartbeat toggle");
@@ -428,7 +431,9 @@ module tb_agr_tfollow;
       end
       if (!follow_locked) seen_unlocked = 1'b1;
       if (follow_locked && seen_unlocked) relocked = 1'b1;
-      if (watch_locked && !relocked) fail("RX_LOCKED set before the follower relocked after core reset");
+      if (watch_locked && !relocked) begin
+        fail("RX_LOCKED set before the follower relocked after a core reset or a hold");
+      end
       if (!watch_locked && &follow_locked_history && hold_low_cycles >= 8 && since_reset > 8 &&
           heartbeat_gap < HOLD_CYCLES) begin
         fail("RX_LOCKED clear while the follower is locked");
