@@ -14,7 +14,6 @@ module tb_agr_tsq #(
   localparam real RX_HALF_NOMINAL = 1280.0;
   localparam int SOURCES = 2 * NUM_PORTS + EVENT_INPUTS;
   localparam int MAX_REPORTS = 20;
-  localparam int HISTORY = 256;
 
   localparam logic [11:0] A_STATUS = 12'h180;
   localparam logic [11:0] A_TAG = 12'h184;
@@ -25,18 +24,16 @@ module tb_agr_tsq #(
   localparam logic [63:0] INCREMENT = 64'h2_8F5C_28F6;
   localparam logic [127:0] NS_PER_S = 128'd1_000_000_000;
 
-  // Latency bounds of the testbench. The model takes one entry a cycle, a
-  // taken mailbox or else the first waiting egress or event entry. An entry
-  // is in the queue at most WRITE_SLACK cycles after its modelled intake,
-  // entries taken up to ORDER_SLACK cycles apart may change places, and the
-  // ingress time uses the time of one cycle from one before the take to
-  // INTAKE_WINDOW after it.
-  localparam int WRITE_SLACK = 6;
-  localparam int ORDER_SLACK = 4;
-  localparam int INTAKE_WINDOW = 6;
-  localparam int QUIET = 2 * WRITE_SLACK + 16;
+  // Cycles for every entry in flight to reach the queue, for a mailbox to be
+  // free again, and between two frames of one port at line rate. After a
+  // core reset a mailbox may lose an entry without counting it for
+  // CORE_RESET_WINDOW cycles, and after a receive reset the receive side
+  // takes no entry for RX_RESET_BLIND cycles.
+  localparam int QUIET = 2 * SOURCES + 12;
   localparam int MAILBOX_BUSY = 40;
   localparam int LINE_SPACING = 11;
+  localparam int CORE_RESET_WINDOW = 20;
+  localparam int RX_RESET_BLIND = 4;
 
   `include "agr_tb_random.svh"
 
@@ -181,9 +178,6 @@ module tb_agr_tsq #(
   logic   [ 79:0] time_res;
   epoch_t         time_epoch;
   longint         cycle;
-  tod_t           hist_tod  [HISTORY];
-  corr_t          hist_res  [HISTORY];
-  epoch_t         hist_epoch[HISTORY];
   bit             step_request;
   logic   [ 31:0] step_nsec;
 
@@ -211,391 +205,378 @@ module tb_agr_tsq #(
   // ==========================================================================
   typedef struct {
     int        source;
-    longint    sampled;
-    longint    arrival;
+    longint    granted;
     tsq_tag_t  tag;
     bit        ingress;
     corr_t     corr;
     epoch_t    epoch;
     tsq_time_t time_word;
-    bit        near_full;
   } entry_t;
+
+  // Cycles from the grant to the write, 3 in the specification, with the
+  // intake two cycles before the write. +write_delay changes both for a
+  // diagnostic run only.
+  int write_delay;
+
+  typedef enum int {
+    OFFER_NORMAL,
+    OFFER_OPTIONAL,
+    OFFER_REFUSED
+  } offer_kind_e;
 
   typedef struct {
     frame_desc_t desc;
     corr_t       corr;
     epoch_t      epoch;
-    longint      offered;
-    bit          optional;
+    offer_kind_e kind;
   } offer_t;
 
-  entry_t    queue_model   [$];
-  entry_t    waiting       [SOURCES][$];
-  bit        strict_order;
-  offer_t    offers        [NUM_PORTS][$];
-  longint    last_take     [NUM_PORTS];
-  int        overruns      [NUM_PORTS];
-  int        model_overrun_drops;
-  longint    all_drops;
-  int        drop_pulses   [NUM_PORTS];
-  int        model_drops;
-  int        n_reset_lost;
-  int        n_reset_kept;
-  tsq_time_t model_time;
-  bit        model_time_known;
-  tsq_time_t model_time_choices[$];
-  longint    last_activity;
-  longint    n_pushes;
-  longint    n_drop_pulses;
-  longint    n_pops;
-  longint    n_offers;
-  int        n_empty_reads;
-  int        n_step_set;
-  int        n_step_clear;
-  int        n_overruns;
-  int        n_same_cycle;
-  int        n_full_drops;
-  int        pops_by_source[SOURCES];
+  entry_t              queue_model [$];
+  entry_t              pipeline    [$];
+  entry_t              holding     [SOURCES];
+  bit                  holding_full[SOURCES];
+  logic        [31:0]  model_drops;
+  int                  drops_last_cycle;
+  tsq_time_t           model_time;
+  longint              drop_cycles [$];
+  logic [NUM_PORTS-1:0] take_last;
 
-  function automatic tsq_tag_t egress_tag(input int port, input frame_desc_t desc);
+  offer_t              offers      [NUM_PORTS][$];
+  int                  overruns    [NUM_PORTS];
+  int                  drop_pulses [NUM_PORTS];
+  int                  rx_since_reset[NUM_PORTS];
+  longint              core_window_end;
+
+  // coverage of the cases the test must reach
+  longint n_pushes;
+  longint n_pops;
+  longint n_offers;
+  int     n_empty_reads;
+  int     n_step_set;
+  int     n_step_clear;
+  int     n_overruns;
+  int     n_full_drops;
+  int     n_holding_drops;
+  int     n_read_at_write;
+  int     n_full_read_at_write;
+  int     n_reset_lost;
+  int     n_reset_kept;
+  int     n_refused_offers;
+  int     n_borrow;
+  int     n_carry;
+  int     pops_by_source[SOURCES];
+
+  function automatic tsq_tag_t frame_tag(input int port, input bit ingress,
+                                         input logic [1:0] msg_type, input logic [7:0] domain,
+                                         input logic [15:0] seq_id);
     tsq_tag_t tag;
     tag = '0;
     tag.port = 3'(port);
-    tag.msg_type = desc.msg_type[1:0];
-    tag.domain = desc.domain;
-    tag.seq_id = desc.seq_id;
+    tag.ingress = ingress;
+    tag.msg_type = msg_type;
+    tag.domain = domain;
+    tag.seq_id = seq_id;
     return tag;
   endfunction
 
-  // Ingress time T - (R - a) on bits 39:8, rounded to the nanosecond. Only
-  // bits 39:8 of the operand cross the mailbox.
-  function automatic tsq_time_t ingress_time(input tod_t at_tod, input corr_t at_res,
-                                             input corr_t operand);
-    logic [ 31:0] distance;
-    logic [127:0] now8;
-    logic [127:0] result8;
-    logic [127:0] whole_ns;
-    distance = at_res[39:8] - operand[39:8];
-    now8 = ({80'd0, at_tod.sec} * NS_PER_S + {98'd0, at_tod.nsec}) * 128'd256 +
-        {120'd0, at_tod.frac[31:24]};
-    result8 = now8 - {96'd0, distance};
-    whole_ns = (result8 + 128'd128) >> 8;
-    return '{sec: 2'(whole_ns / NS_PER_S), nsec: 30'(whole_ns % NS_PER_S)};
+  // time word fold: nanoseconds from 2^-8 ns less a signed residence
+  function automatic tsq_time_t fold_time(input logic [1:0] sec, input logic [29:0] nsec,
+                                          input logic [7:0] fine, input logic signed [31:0] d);
+    longint     fine_time;
+    longint     whole;
+    logic [1:0] seconds;
+    fine_time = longint'(nsec) * 256 + longint'(fine) - longint'(d);
+    whole = (fine_time + 128) >>> 8;
+    seconds = sec;
+    if (whole < 0) begin
+      whole += 1_000_000_000;
+      seconds -= 2'd1;
+      n_borrow++;
+    end else if (whole >= 1_000_000_000) begin
+      whole -= 1_000_000_000;
+      seconds += 2'd1;
+      n_carry++;
+    end
+    return '{sec: seconds, nsec: 30'(whole)};
   endfunction
 
-  function automatic bit entry_step_possible(input entry_t entry, input bit step);
-    longint from;
-    longint to;
-    from = entry.arrival - 1;
-    to = entry.arrival + (entry.ingress ? INTAKE_WINDOW : ORDER_SLACK);
-    if (to > cycle) to = cycle;
-    for (longint at = from; at <= to; at++) begin
-      if ((hist_epoch[at%HISTORY] != entry.epoch) == step) return 1'b1;
+  // intake: STEP and the ingress time from this cycle's time and epoch
+  function automatic void intake(ref entry_t entry);
+    logic signed [31:0] residence;
+    entry.tag.step = entry.epoch != epoch;
+    if (entry.ingress) begin
+      residence = signed'(res[39:8] - entry.corr[39:8]);
+      entry.time_word = fold_time(tod.sec[1:0], tod.nsec, tod.frac[31:24], residence);
     end
-    return 1'b0;
-  endfunction
-
-  function automatic void entry_times(input entry_t entry, ref tsq_time_t choices[$]);
-    choices.delete();
-    if (!entry.ingress) begin
-      choices.push_back(entry.time_word);
-      return;
-    end
-    for (longint at = entry.arrival - 1; at <= entry.arrival + INTAKE_WINDOW; at++) begin
-      if (at <= cycle) begin
-        choices.push_back(ingress_time(hist_tod[at%HISTORY], hist_res[at%HISTORY], entry.corr));
-      end
-    end
-  endfunction
-
-  function automatic void add_entry(input entry_t entry);
-    entry.near_full = queue_model.size() >= TSQ_DEPTH - SOURCES - 2;
-    queue_model.push_back(entry);
-    last_activity = cycle;
-  endfunction
-
-  // a popped tag must be the oldest entry within the latency slack
-  function automatic void model_pop(input logic [31:0] value, input longint at);
-    tsq_tag_t tag;
-    int found;
-    tag = value;
-    found = -1;
-    foreach (queue_model[index]) begin
-      tsq_tag_t expected;
-      expected = queue_model[index].tag;
-      if (found < 0 && {1'b0, tag[30:0]} == {1'b0, expected[30:0]}) found = index;
-    end
-    if (found < 0) begin
-      fail($sformatf("popped tag %08h matches no entry", value));
-      return;
-    end
-    if (queue_model[found].sampled >= at) fail($sformatf("tag %08h popped before it arrived", value));
-    if (strict_order && found != 0) begin
-      fail($sformatf("tag %08h popped ahead of %08h", value, queue_model[0].tag));
-    end
-
-    // older entries must have gone first, unless refused when full
-    for (int index = found - 1; index >= 0; index--) begin
-      entry_t older;
-      older = queue_model[index];
-      if (older.arrival + ORDER_SLACK >= queue_model[found].arrival &&
-          older.source != queue_model[found].source && !strict_order) begin
-        continue;
-      end
-      if (older.near_full) begin
-        model_drops++;
-        all_drops++;
-      end else begin
-        fail($sformatf("entry %08h of source %0d from cycle %0d skipped by the pop of %08h from cycle %0d at %0d",
-                       older.tag, older.source, older.arrival, value, queue_model[found].arrival, at));
-      end
-      queue_model.delete(index);
-      found--;
-    end
-
-    if (!entry_step_possible(queue_model[found], tag.step)) begin
-      fail($sformatf("STEP %0d in tag %08h", tag.step, value));
-    end
-    if (tag.step) n_step_set++;
-    else n_step_clear++;
-    entry_times(queue_model[found], model_time_choices);
-    model_time_known = 1'b1;
-    pops_by_source[queue_model[found].source]++;
-    queue_model.delete(found);
-    n_pops++;
-    last_activity = cycle;
-  endfunction
-
-  function automatic int written_entries(input longint at);
-    int count;
-    count = 0;
-    foreach (queue_model[index]) begin
-      if (queue_model[index].arrival + WRITE_SLACK < at && !queue_model[index].near_full) count++;
-    end
-    return count;
   endfunction
 
   function automatic void model_reset();
     queue_model.delete();
-    model_overrun_drops = 0;
-    foreach (waiting[source]) waiting[source].delete();
-    model_drops = 0;
+    pipeline.delete();
+    foreach (holding_full[source]) holding_full[source] = 1'b0;
+    model_drops = '0;
+    drops_last_cycle = 0;
     model_time = '0;
-    model_time_known = 1'b1;
-    model_time_choices.delete();
-    model_time_choices.push_back('0);
+    drop_cycles.delete();
+    take_last = '0;
   endfunction
-
-  // ==========================================================================
-  // Model step at every core edge, from the values of the ending cycle
-  // ==========================================================================
-  bit core_reset_edge;
-  int quiet_count_checks;
-
-  always @(posedge clk) begin : model_step
-    logic [11:0] offset;
-    cycle++;
-
-    hist_tod[cycle%HISTORY] = tod;
-    hist_res[cycle%HISTORY] = res;
-    hist_epoch[cycle%HISTORY] = epoch;
-
-    if (!rst_n) begin
-      model_reset();
-      last_activity = cycle;
-    end else begin
-      // register answers of this cycle
-      offset = {reg_req.addr[11:2], 2'b00};
-      if (reg_req.rd) begin
-        case (offset)
-          A_STATUS: begin
-            if (rdata[31:7] != '0) fail($sformatf("TSQ_STATUS %08h has bits above COUNT", rdata));
-            if (cycle - last_activity > QUIET) begin
-              quiet_count_checks++;
-              if (rdata[6:0] != 7'(queue_model.size())) begin
-                fail($sformatf("TSQ_STATUS.COUNT %0d, model %0d", rdata[6:0], queue_model.size()));
-              end
-            end else if (int'(rdata[6:0]) > queue_model.size() ||
-                         int'(rdata[6:0]) < written_entries(cycle)) begin
-              fail($sformatf("TSQ_STATUS.COUNT %0d outside the model's range", rdata[6:0]));
-            end
-            if (int'(rdata[6:0]) > TSQ_DEPTH) fail($sformatf("TSQ_STATUS.COUNT %0d", rdata[6:0]));
-            if (err) fail("error on a TSQ_STATUS read");
-          end
-          A_TAG: begin
-            if (err) begin
-              n_empty_reads++;
-              if (rdata != '0) fail($sformatf("empty TSQ_TAG read returned %08h", rdata));
-              if (written_entries(cycle) != 0) fail("TSQ_TAG read error with entries in the queue");
-            end else begin
-              model_pop(rdata, cycle);
-            end
-          end
-          A_TIME: begin
-            bit matched;
-            if (err) fail("error on a TSQ_TIME read");
-            matched = 1'b0;
-            foreach (model_time_choices[index]) begin
-              if (rdata == 32'(model_time_choices[index])) matched = 1'b1;
-            end
-            if (!matched) begin
-              fail($sformatf("TSQ_TIME %08h, model %08h", rdata, 32'(model_time_choices[0])));
-            end
-          end
-          A_DROPS: begin
-            if (err) fail("error on a TSQ_DROPS read");
-            if (cycle - last_activity > QUIET) begin
-              resolve_offers();
-              if (rdata != 32'(model_drops + model_overrun_drops)) begin
-                fail($sformatf("TSQ_DROPS %0d, model %0d", rdata, model_drops + model_overrun_drops));
-              end
-            end
-          end
-          default: ;
-        endcase
-      end
-      if (reg_req.wr && err) fail("error on a write");
-
-      // arrivals of this cycle, after the read
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (mb_take[port]) begin
-          if (!mb_valid[port]) fail($sformatf("take of an empty mailbox %0d", port));
-          else mailbox_take(port);
-        end
-      end
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (tx_valid[port]) begin
-          entry_t entry;
-          entry = '{
-              source: NUM_PORTS + port,
-              sampled: cycle,
-              arrival: cycle,
-              tag: egress_tag(port, tx_desc[port]),
-              ingress: 1'b0,
-              corr: '0,
-              epoch: tx_epoch[port],
-              time_word: '{sec: tx_tod[port].sec[1:0], nsec: tx_tod[port].nsec},
-              near_full: 1'b0
-          };
-          waiting[entry.source].push_back(entry);
-          last_activity = cycle;
-        end
-      end
-      for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
-        if (ev_valid[input_index]) begin
-          entry_t entry;
-          entry = '{
-              source: 2 * NUM_PORTS + input_index,
-              sampled: cycle,
-              arrival: cycle,
-              tag: '0,
-              ingress: 1'b0,
-              corr: '0,
-              epoch: ev_epoch[input_index],
-              time_word: ev_time[input_index],
-              near_full: 1'b0
-          };
-          entry.tag.kind = 1'b1;
-          entry.tag.port = 3'(input_index);
-          waiting[entry.source].push_back(entry);
-          last_activity = cycle;
-        end
-      end
-
-      // without a mailbox, the first waiting entry is taken
-      if (mb_take == '0) begin
-        for (int source = NUM_PORTS; source < SOURCES; source++) begin
-          if (waiting[source].size() != 0) begin
-            entry_t entry;
-            entry = waiting[source].pop_front();
-            entry.arrival = cycle;
-            add_entry(entry);
-            break;
-          end
-        end
-      end
-
-      // pulses
-      if (push) n_pushes++;
-      if (drop) n_drop_pulses++;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (mb_drop[port]) begin
-          drop_pulses[port]++;
-          last_activity = cycle;
-        end
-      end
-    end
-
-    if (core_reset_edge) begin
-      if (push || drop) fail("push or drop pulse after a reset edge");
-      if (mb_take != '0) fail("take after a reset edge");
-    end
-    core_reset_edge = !rst_n;
-  end
 
   function automatic void count_overrun(input int port);
     overruns[port]++;
-    model_overrun_drops++;
-    all_drops++;
     n_overruns++;
   endfunction
 
-  // At a quiet point a mailbox holds at most its oldest offer, and every
-  // later one was dropped.
-  function automatic void resolve_offers();
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      int keep;
-      keep = mb_valid[port] ? 1 : 0;
-      while (offers[port].size() > keep) begin
-        offer_t offer;
-        offer = offers[port].pop_back();
-        if (offer.optional) n_reset_lost++;
-        else count_overrun(port);
-      end
-    end
-  endfunction
-
-  // the mailbox hands over the oldest offer, having dropped any it had no room for
-  function automatic void mailbox_take(input int port);
+  // the mailbox hands over its oldest offer, having dropped those it had no
+  // room for
+  function automatic entry_t mailbox_entry(input int port);
     entry_t entry;
     bit matched;
+    entry = '{
+        source: port,
+        granted: cycle,
+        tag: frame_tag(port, 1'b1, mb_tag[port].msg_type, mb_tag[port].domain, mb_tag[port].seq_id),
+        ingress: 1'b1,
+        corr: mb_corr[port],
+        epoch: mb_epoch[port],
+        time_word: '0
+    };
     matched = 1'b0;
     while (offers[port].size() != 0 && !matched) begin
       offer_t offer;
       offer = offers[port].pop_front();
       if (offer.desc.seq_id == mb_tag[port].seq_id && offer.corr[39:8] == mb_corr[port][39:8] &&
-          offer.epoch == mb_epoch[port]) begin
+          offer.epoch == mb_epoch[port] && offer.desc.domain == mb_tag[port].domain &&
+          offer.desc.msg_type[1:0] == mb_tag[port].msg_type) begin
         matched = 1'b1;
-        if (offer.optional) n_reset_kept++;
-        entry = '{
-            source: port,
-            sampled: cycle,
-            arrival: cycle,
-            tag: egress_tag(port, offer.desc),
-            ingress: 1'b1,
-            corr: offer.corr,
-            epoch: offer.epoch,
-            time_word: '0,
-            near_full: 1'b0
-        };
-        entry.tag.ingress = 1'b1;
-        if (mb_tag[port].domain != offer.desc.domain ||
-            mb_tag[port].msg_type != offer.desc.msg_type[1:0]) begin
-          fail($sformatf("mailbox %0d tag %08h differs from the frame", port, mb_tag[port]));
-        end
-        add_entry(entry);
-      end else if (offer.optional) begin
-        n_reset_lost++;
-      end else begin
+        if (offer.kind == OFFER_REFUSED) fail($sformatf("mailbox %0d took an entry in its reset window", port));
+        if (offer.kind == OFFER_OPTIONAL) n_reset_kept++;
+      end else if (offer.kind == OFFER_NORMAL) begin
         count_overrun(port);
+      end else begin
+        n_reset_lost++;
       end
     end
     if (!matched) begin
       fail($sformatf("mailbox %0d delivered tag %08h, operand %016h, epoch %0d, never offered",
                      port, mb_tag[port], mb_corr[port], mb_epoch[port]));
     end
-    last_take[port] = cycle;
+    return entry;
   endfunction
+
+  // at the end every offer not delivered was dropped by its mailbox
+  function automatic void resolve_offers();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      while (offers[port].size() != 0) begin
+        offer_t offer;
+        offer = offers[port].pop_front();
+        if (offer.kind == OFFER_NORMAL) count_overrun(port);
+        else n_reset_lost++;
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Model step at every core edge, from the values of the ending cycle
+  // ==========================================================================
+  bit core_reset_edge;
+
+  always @(posedge clk) begin : model_step
+    logic [11:0]          offset;
+    int                   start_count;
+    int                   drops_now;
+    bit                   write_now;
+    logic [NUM_PORTS-1:0] take_expected;
+    entry_t               entry;
+    cycle++;
+
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      start_count = queue_model.size();
+      drops_now = 0;
+      write_now = 1'b0;
+
+      // register answers from the queue at the start of the cycle
+      offset = {reg_req.addr[11:2], 2'b00};
+      if (reg_req.rd) begin
+        case (offset)
+          A_STATUS: begin
+            if (rdata !== 32'(start_count)) begin
+              fail($sformatf("TSQ_STATUS %08h, model COUNT %0d", rdata, start_count));
+            end
+            if (err !== 1'b0) fail("error on a TSQ_STATUS read");
+          end
+          A_TAG: begin
+            if (start_count == 0) begin
+              n_empty_reads++;
+              if (err !== 1'b1 || rdata !== '0) begin
+                fail($sformatf("TSQ_TAG read on an empty queue gave %08h, error %b", rdata, err));
+              end
+            end else begin
+              entry = queue_model.pop_front();
+              if (err !== 1'b0 || rdata !== 32'(entry.tag)) begin
+                fail($sformatf("TSQ_TAG %08h error %b, model %08h from source %0d", rdata, err,
+                               32'(entry.tag), entry.source));
+              end
+              model_time = entry.time_word;
+              pops_by_source[entry.source]++;
+              if (entry.tag.step) n_step_set++;
+              else n_step_clear++;
+              n_pops++;
+            end
+            if (pipeline.size() != 0 && pipeline[0].granted == cycle - write_delay) begin
+              n_read_at_write++;
+              if (start_count == TSQ_DEPTH) n_full_read_at_write++;
+            end
+          end
+          A_TIME: begin
+            if (err !== 1'b0 || rdata !== 32'(model_time)) begin
+              fail($sformatf("TSQ_TIME %08h error %b, model %08h", rdata, err, 32'(model_time)));
+            end
+          end
+          A_DROPS: begin
+            if (err !== 1'b0) fail("error on a TSQ_DROPS read");
+            if (rdata !== model_drops && rdata !== model_drops - 32'(drops_last_cycle)) begin
+              fail($sformatf("TSQ_DROPS %0d, model %0d", rdata, model_drops));
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (reg_req.wr && err !== 1'b0) fail("error on a write to a read-only queue register");
+
+      // write, or refusal by a queue full at the start of the write cycle
+      if (pipeline.size() != 0 && pipeline[0].granted == cycle - write_delay) begin
+        entry = pipeline.pop_front();
+        if (start_count == TSQ_DEPTH) begin
+          drops_now++;
+          n_full_drops++;
+        end else begin
+          queue_model.push_back(entry);
+          write_now = 1'b1;
+          n_pushes++;
+        end
+      end
+
+
+      // grant: mailboxes in port order, then holding registers in order
+      take_expected = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (mb_valid[port] === 1'b1) begin
+          take_expected[port] = 1'b1;
+          break;
+        end
+      end
+      if (mb_take !== take_expected) begin
+        fail($sformatf("take %b with mailboxes %b, model %b", mb_take, mb_valid, take_expected));
+      end
+      if (take_expected != '0) begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          if (take_expected[port]) pipeline.push_back(mailbox_entry(port));
+        end
+      end else begin
+        for (int source = NUM_PORTS; source < SOURCES; source++) begin
+          if (holding_full[source]) begin
+            entry = holding[source];
+            entry.granted = cycle;
+            pipeline.push_back(entry);
+            holding_full[source] = 1'b0;
+            break;
+          end
+        end
+      end
+
+      // intake one cycle after the grant, after this cycle's grant
+      foreach (pipeline[index]) begin
+        if (pipeline[index].granted == cycle - (write_delay - 2)) intake(pipeline[index]);
+      end
+
+      // pulses of this cycle load the holding registers from the next
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (tx_valid[port]) begin
+          entry = '{
+              source: NUM_PORTS + port,
+              granted: 0,
+              tag: frame_tag(port, 1'b0, tx_desc[port].msg_type[1:0], tx_desc[port].domain,
+                             tx_desc[port].seq_id),
+              ingress: 1'b0,
+              corr: '0,
+              epoch: tx_epoch[port],
+              time_word: fold_time(tx_tod[port].sec[1:0], tx_tod[port].nsec, 8'd0, 32'sd0)
+          };
+          if (holding_full[entry.source]) begin
+            drops_now++;
+            n_holding_drops++;
+          end else begin
+            holding[entry.source] = entry;
+          end
+          holding_full[entry.source] = 1'b1;
+        end
+      end
+      for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
+        if (ev_valid[input_index]) begin
+          entry = '{
+              source: 2 * NUM_PORTS + input_index,
+              granted: 0,
+              tag: '0,
+              ingress: 1'b0,
+              corr: '0,
+              epoch: ev_epoch[input_index],
+              time_word: fold_time(ev_time[input_index].sec, ev_time[input_index].nsec, 8'd0, 32'sd0)
+          };
+          entry.tag.kind = 1'b1;
+          entry.tag.port = 3'(input_index);
+          if (holding_full[entry.source]) begin
+            drops_now++;
+            n_holding_drops++;
+          end else begin
+            holding[entry.source] = entry;
+          end
+          holding_full[entry.source] = 1'b1;
+        end
+      end
+
+      // mailbox drops, counted when the queue sees them
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (mb_drop[port] === 1'b1) begin
+          drops_now++;
+          drop_pulses[port]++;
+        end
+        if (take_last[port] && mb_valid[port] === 1'b1) begin
+          fail($sformatf("mailbox %0d still valid in the cycle after its take", port));
+        end
+      end
+      take_last = mb_take;
+
+      // TSQ_PUSH in the write cycle, TSQ_DROP in the drop cycle or the next
+      if (push !== write_now) fail($sformatf("push %b, model %b", push, write_now));
+      if (drops_now != 0) drop_cycles.push_back(cycle);
+      if (drop === 1'b1) begin
+        if (drop_cycles.size() != 0 && drop_cycles[0] >= cycle - 1) void'(drop_cycles.pop_front());
+        else fail("drop pulse without a drop");
+      end
+      while (drop_cycles.size() != 0 && drop_cycles[0] < cycle - 1) begin
+        fail("drop without a drop pulse");
+        void'(drop_cycles.pop_front());
+      end
+      model_drops += 32'(drops_now);
+      drops_last_cycle = drops_now;
+    end
+
+    if (core_reset_edge) begin
+      if (push !== 1'b0 || drop !== 1'b0) fail("push or drop pulse after a reset edge");
+      if (mb_take !== '0) fail("take after a reset edge");
+    end
+    core_reset_edge = !rst_n;
+  end
+
+  // receive cycles since each receive reset ended
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_count
+    always @(posedge rx_clk[p]) begin
+      if (!rx_rst_n[p]) rx_since_reset[p] = 0;
+      else if (rx_since_reset[p] < 1000) rx_since_reset[p]++;
+    end
+  end
 
   // ==========================================================================
   // Concurrent checks
@@ -653,15 +634,31 @@ module tb_agr_tsq #(
     offer_end(port);
   endtask
 
+  // residence R - a of the next offers in 2^-16 ns, when set
+  bit     residence_set;
+  longint residence_next;
+
+  // Offers in a receive reset, in the blind cycles after it and around a
+  // core reset are never counted, and are kept only where the specification
+  // allows.
   task automatic offer_start(input int port, input bit old_epoch);
     offer_t entry;
     entry.desc = random_desc();
-    entry.corr = time_res[79:16] - 64'(pick(0, 3_000_000)) * 64'd65536 / 64'd1000 -
-        64'(pick(0, 65535));
+    if (residence_set) begin
+      entry.corr = time_res[79:16] - 64'(residence_next);
+    end else begin
+      entry.corr = time_res[79:16] - 64'(pick(0, 3_000_000)) * 64'd65536 / 64'd1000 -
+          64'(pick(0, 65535));
+      if (pick(0, 7) == 0) entry.corr = time_res[79:16] + 64'(pick(0, 65535));
+    end
     entry.epoch = old_epoch ? time_epoch - 2'd1 : time_epoch;
-    entry.offered = $time;
-    entry.optional = 1'b0;
-    last_activity = cycle;
+    entry.kind = OFFER_NORMAL;
+    if (!rx_rst_n[port]) begin
+      entry.kind = OFFER_REFUSED;
+      n_refused_offers++;
+    end else if (!rst_n || cycle < core_window_end) begin
+      entry.kind = OFFER_OPTIONAL;
+    end
     offers[port].push_back(entry);
     n_offers++;
     ts_valid[port] <= 1'b1;
@@ -697,25 +694,29 @@ module tb_agr_tsq #(
     access(1'b0, addr);
   endtask
 
-  task automatic wait_quiet();
-    idle(QUIET + 2);
-  endtask
+  function automatic bit model_busy();
+    if (queue_model.size() != 0 || pipeline.size() != 0) return 1'b1;
+    foreach (holding_full[source]) if (holding_full[source]) return 1'b1;
+    return 1'b0;
+  endfunction
 
-  // count and drops at a quiet point, then every entry popped
+  // every entry popped, then a read of the empty queue
   task automatic drain();
     int guard;
-    wait_quiet();
+    idle(QUIET);
     read_reg(A_STATUS);
     read_reg(A_DROPS);
     guard = 0;
-    while (queue_model.size() != 0 && guard < 4 * TSQ_DEPTH + 10) begin
+    while (model_busy() && guard < 4 * TSQ_DEPTH + 4 * SOURCES) begin
       read_reg(A_TAG);
       read_reg(A_TIME);
       guard++;
     end
     read_reg(A_TAG);
+    read_reg(A_TIME);
+    read_reg(A_STATUS);
     idle(2);
-    if (queue_model.size() != 0) fail($sformatf("%0d entries left after the drain", queue_model.size()));
+    if (model_busy()) fail("entries left after the drain");
   endtask
 
   task automatic core_reset(input int cycles);
@@ -726,6 +727,7 @@ module tb_agr_tsq #(
     reg_req <= '0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    core_window_end = cycle + CORE_RESET_WINDOW;
   endtask
 
   // ==========================================================================
@@ -742,6 +744,7 @@ module tb_agr_tsq #(
     @(posedge clk);
     access(1'b1, A_DROPS);
     read_reg(A_DROPS);
+    read_reg(A_STATUS);
     idle(2);
   endtask
 
@@ -758,86 +761,80 @@ module tb_agr_tsq #(
       @(posedge clk);
       mailbox_latency++;
     end
-    $display("  mailbox latency %0d core cycles", mailbox_latency);
-    wait_quiet();
     drain();
   endtask
 
-  // every source in one cycle: mailboxes first, then egress ports, then events
+  // every mailbox, every egress port and both event inputs in one cycle
   task automatic test_all_sources();
     phase = "every source at once";
     rx_locked_to_core = 1'b1;
-    idle(4);
+    idle(8);
     measure_mailbox_latency();
-    for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+    for (int round = 0; round < 3; round++) begin
       @(posedge clk);
-      for (int port = 0; port < NUM_PORTS; port++) offer_start(port, repeat_index == 1);
+      for (int port = 0; port < NUM_PORTS; port++) offer_start(port, round == 1);
       @(posedge clk);
       for (int port = 0; port < NUM_PORTS; port++) offer_end(port);
       repeat (mailbox_latency - 1) @(posedge clk);
-      egress_pulse('1, repeat_index == 2);
-      event_pulse('1, repeat_index == 2);
-      n_same_cycle++;
-      wait_quiet();
-      strict_order = 1'b1;
+      egress_pulse('1, round == 2);
+      event_pulse('1, round == 2);
+      @(posedge clk);
+      if (mb_valid !== '1) fail("mailboxes not all shown in one cycle");
       drain();
-      strict_order = 1'b0;
     end
     rx_locked_to_core = 1'b0;
-    idle(4);
+    idle(8);
   endtask
 
-  // a full queue refuses and counts every further entry
+  // a full queue refuses every further entry, also with a read in the
+  // write cycle
   task automatic test_full();
-    int extra;
     phase = "full queue";
-    for (int index = 0; index < TSQ_DEPTH; index++) begin
-      @(posedge clk);
-      egress_pulse(NUM_PORTS'(1) << (index % NUM_PORTS), 1'b0);
-      idle(2);
+    for (int round = 0; round < 2; round++) begin
+      for (int index = 0; index < TSQ_DEPTH; index++) begin
+        @(posedge clk);
+        egress_pulse(NUM_PORTS'(1) << (index % NUM_PORTS), 1'b0);
+        idle(1);
+      end
+      idle(QUIET);
+      read_reg(A_STATUS);
+      for (int index = 0; index < pick(1, 4); index++) begin
+        @(posedge clk);
+        if (index % 2 == 0) egress_pulse('1, 1'b0);
+        else event_pulse('1, 1'b0);
+        idle(SOURCES);
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        offer(port, 1'b0);
+        idle(MAILBOX_BUSY);
+      end
+      read_reg(A_DROPS);
+      // reads in every cycle while entries arrive
+      if (round == 1) begin
+        for (int index = 0; index < 12; index++) begin
+          @(posedge clk);
+          access(1'b0, A_TAG);
+          if (index % 2 == 0) egress_pulse(NUM_PORTS'(1) << pick(0, NUM_PORTS - 1), 1'b0);
+          else tx_valid <= '0;
+        end
+      end
+      drain();
     end
-    wait_quiet();
-    read_reg(A_STATUS);
-    extra = pick(1, 5);
-    for (int index = 0; index < extra; index++) begin
-      @(posedge clk);
-      if (index % 2 == 0) egress_pulse('1, 1'b0);
-      else event_pulse('1, 1'b0);
-      idle(WRITE_SLACK);
-    end
-    for (int index = 0; index < extra; index++) begin
-      fork
-        offer(index % NUM_PORTS, 1'b0);
-      join
-      idle(MAILBOX_BUSY);
-    end
-    idle(QUIET);
-    // every entry after the fill was refused
-    while (queue_model.size() > TSQ_DEPTH) begin
-      void'(queue_model.pop_back());
-      model_drops++;
-      all_drops++;
-      n_full_drops++;
-    end
-    last_activity = cycle - QUIET - 1;
-    read_reg(A_STATUS);
-    read_reg(A_DROPS);
-    drain();
   endtask
 
-  // reads in every cycle while entries arrive, from empty, partly full and full
+  // reads in every cycle while entries arrive, from empty and partly full
   task automatic test_push_and_pop();
     phase = "push and pop in one cycle";
     for (int round = 0; round < 6; round++) begin
       int fill;
-      fill = (round < 2) ? 0 : (round < 4 ? pick(1, TSQ_DEPTH - 1) : TSQ_DEPTH);
+      fill = (round < 3) ? 0 : pick(1, TSQ_DEPTH - 1);
       for (int index = 0; index < fill; index++) begin
         @(posedge clk);
         egress_pulse(NUM_PORTS'(1) << (index % NUM_PORTS), 1'b0);
-        idle(2);
+        idle(1);
       end
-      wait_quiet();
-      for (int index = 0; index < 3 * WRITE_SLACK; index++) begin
+      idle(QUIET);
+      for (int index = 0; index < 24; index++) begin
         @(posedge clk);
         access(1'b0, A_TAG);
         if (index % 3 == round % 3) egress_pulse(NUM_PORTS'(1) << pick(0, NUM_PORTS - 1), 1'b0);
@@ -847,6 +844,22 @@ module tb_agr_tsq #(
           ev_valid <= '0;
         end
       end
+      idle(1);
+      drain();
+    end
+  endtask
+
+  // a second pulse at a waiting holding register, and one in its grant cycle
+  task automatic test_holding();
+    phase = "holding registers";
+    for (int gap = 1; gap <= NUM_PORTS + 3; gap++) begin
+      offer(0, 1'b0);
+      @(posedge clk);
+      egress_pulse('1, 1'b0);
+      event_pulse('1, 1'b0);
+      repeat (gap) @(posedge clk);
+      egress_pulse('1, 1'b0);
+      event_pulse('1, 1'b0);
       idle(1);
       drain();
     end
@@ -874,49 +887,106 @@ module tb_agr_tsq #(
     drain();
   endtask
 
+  // ingress times that borrow from or carry into the seconds
+  task automatic test_second_boundary();
+    phase = "ingress time at a second boundary";
+    for (int round = 0; round < 4; round++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        idle(QUIET);
+        residence_set = 1'b1;
+        if (round % 2 == 0) begin
+          // arrival before the second, intake after it
+          time_nsec = 30'd999_999_990 - 30'(pick(0, 8));
+          residence_next = 64'(pick(20, 2000)) * 65536;
+        end else begin
+          // arrival in the future by up to 100 ns, intake just before the second
+          time_nsec = 30'd999_999_950 - 30'(pick(0, 10));
+          residence_next = -64'(pick(40, 100)) * 65536 - 64'(pick(0, 65535));
+        end
+        offer(port, 1'b0);
+        residence_set = 1'b0;
+      end
+    end
+    drain();
+  endtask
+
   // a reset of either side with an entry in a mailbox
   task automatic test_mailbox_resets();
     int port;
     phase = "receive reset with an entry in a mailbox";
     port = pick(0, NUM_PORTS - 1);
     offer(port, 1'b0);
-    offers[port][$].optional = 1'b1;
+    offers[port][$].kind = OFFER_OPTIONAL;
     rx_rst_n[port] <= 1'b0;
-    repeat (5 + pick(0, 3)) @(posedge rx_clk[port]);
-    rx_rst_n[port] <= 1'b1;
-    @(posedge rx_clk[port]);
+    repeat (2) @(posedge rx_clk[port]);
     offer(port, 1'b0);
+    repeat (3 + pick(0, 3)) @(posedge rx_clk[port]);
+    rx_rst_n[port] <= 1'b1;
+    // the first receive cycles after the reset, then the first that counts
+    for (int index = 1; index <= RX_RESET_BLIND + 1; index++) begin
+      @(posedge rx_clk[port]);
+      if (index == 1 || index >= RX_RESET_BLIND) begin
+        offer(port, 1'b0);
+        if (index <= RX_RESET_BLIND) begin
+          offers[port][$].kind = OFFER_REFUSED;
+          n_refused_offers++;
+        end
+      end
+    end
     idle(MAILBOX_BUSY);
     drain();
 
     phase = "core reset with an entry in a mailbox";
     port = pick(0, NUM_PORTS - 1);
+    @(posedge clk);
+    egress_pulse('1, 1'b0);
+    event_pulse('1, 1'b0);
     offer(port, 1'b0);
-    offers[port][$].optional = 1'b1;
+    offers[port][$].kind = OFFER_OPTIONAL;
     core_reset(4);
-    // first cycle after the reset: a read, an egress entry and an offer
+    // first cycle after the reset: a read, egress and event entries and an offer
     @(posedge clk);
     access(1'b0, A_TAG);
-    egress_pulse(NUM_PORTS'(1), 1'b0);
+    egress_pulse('1, 1'b0);
+    event_pulse(EVENT_INPUTS'(1), 1'b0);
+    offer(port, 1'b0);
+    idle(CORE_RESET_WINDOW + MAILBOX_BUSY);
     offer(port, 1'b0);
     idle(MAILBOX_BUSY);
     drain();
+
+    phase = "core reset in traffic";
+    for (int index = 0; index < 8; index++) begin
+      @(posedge clk);
+      egress_pulse(NUM_PORTS'(pick(0, (1 << NUM_PORTS) - 1)), 1'b0);
+      access(1'b0, A_TAG);
+      @(posedge clk);
+      tx_valid <= '0;
+    end
+    core_reset(5);
+    @(posedge clk);
+    access(1'b0, A_STATUS);
+    @(posedge clk);
+    access(1'b0, A_DROPS);
+    @(posedge clk);
+    access(1'b0, A_TIME);
+    drain();
   endtask
 
-  // two frames closer than the mailbox can cross them
+  // frames closer than the mailbox can cross them
   task automatic test_overrun();
     phase = "mailbox overrun";
     for (int port = 0; port < NUM_PORTS; port++) begin
       offer(port, 1'b0);
       offer(port, 1'b0);
-      repeat (pick(0, 3)) @(posedge rx_clk[port]);
+      repeat (pick(1, 3)) @(posedge rx_clk[port]);
       offer(port, 1'b0);
       idle(MAILBOX_BUSY);
     end
     drain();
   endtask
 
-  // random traffic: sources at line rate or slower, reads and resets
+  // random traffic: every source, reads, steps and the odd holding drop
   int active_traffic;
 
   task automatic ingress_traffic(input int port, input int cycles, input int spacing);
@@ -932,49 +1002,35 @@ module tb_agr_tsq #(
 
   task automatic test_random(input int cycles);
     int spacing;
-    int tx_gap[NUM_PORTS];
-    int ev_gap[EVENT_INPUTS];
     phase = "random traffic";
-    spacing = 4 * SOURCES;
+    spacing = 2 * SOURCES;
     active_traffic = NUM_PORTS;
-    fork
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        automatic int each = port;
-        fork
-          ingress_traffic(each, cycles, spacing);
-        join_none
-      end
-    join_none
-    foreach (tx_gap[port]) tx_gap[port] = 0;
-    foreach (ev_gap[index]) ev_gap[index] = 0;
-    for (int index = 0; index < cycles; index++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int each = port;
+      fork
+        ingress_traffic(each, cycles, spacing);
+      join_none
+    end
+    for (int index = 0; index < cycles || active_traffic != 0; index++) begin
       logic [NUM_PORTS-1:0] ports;
       logic [EVENT_INPUTS-1:0] inputs;
       @(posedge clk);
       ports = '0;
       inputs = '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (tx_gap[port] > 0) tx_gap[port]--;
-        else if (pick(0, spacing) == 0) begin
-          ports[port] = 1'b1;
-          tx_gap[port] = 2 * SOURCES;
-        end
-      end
-      for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
-        if (ev_gap[input_index] > 0) ev_gap[input_index]--;
-        else if (pick(0, spacing) == 0) begin
-          inputs[input_index] = 1'b1;
-          ev_gap[input_index] = 2 * SOURCES;
+      if (index < cycles) begin
+        for (int port = 0; port < NUM_PORTS; port++) ports[port] = pick(0, spacing) == 0;
+        for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
+          inputs[input_index] = pick(0, 2 * spacing) == 0;
         end
       end
       egress_pulse(ports, pick(0, 7) == 0);
       event_pulse(inputs, pick(0, 7) == 0);
-      case (pick(0, 9))
+      case (pick(0, 11))
         0, 1, 2: access(1'b0, A_TAG);
         3: access(1'b0, A_TIME);
         4: access(1'b0, A_STATUS);
         5: access(1'b0, A_DROPS);
-        6: access(1'b1, 12'h180 + 12'(4 * pick(0, 3)));
+        6: access(1'b1, 12'h180 + 12'(4 * pick(0, 3)) + 12'(pick(0, 3)));
         default: reg_req <= '0;
       endcase
       if (pick(0, 2000) == 0) begin
@@ -982,9 +1038,7 @@ module tb_agr_tsq #(
         step_request = 1'b1;
       end
     end
-    idle(MAILBOX_BUSY * 2);
-    while (active_traffic != 0) idle(1);
-    idle(MAILBOX_BUSY * 2);
+    idle(MAILBOX_BUSY);
     drain();
   endtask
 
@@ -1003,37 +1057,40 @@ module tb_agr_tsq #(
   // ==========================================================================
   initial begin
     seed_random();
+    if (!$value$plusargs("write_delay=%d", write_delay)) write_delay = 3;
     errors = 0;
     phase = "start";
     cycle = 0;
     serial = 0;
     n_pushes = 0;
-    n_drop_pulses = 0;
     n_pops = 0;
     n_offers = 0;
     n_empty_reads = 0;
     n_step_set = 0;
     n_step_clear = 0;
     n_overruns = 0;
-    n_same_cycle = 0;
     n_full_drops = 0;
+    n_holding_drops = 0;
+    n_read_at_write = 0;
+    n_full_read_at_write = 0;
     n_reset_lost = 0;
     n_reset_kept = 0;
-    all_drops = 0;
-    quiet_count_checks = 0;
+    n_refused_offers = 0;
+    n_borrow = 0;
+    n_carry = 0;
     step_request = 1'b0;
-    strict_order = 1'b0;
+    residence_set = 1'b0;
+    core_window_end = 0;
     foreach (pops_by_source[index]) pops_by_source[index] = 0;
     foreach (overruns[port]) overruns[port] = 0;
     foreach (drop_pulses[port]) drop_pulses[port] = 0;
-    foreach (last_take[port]) last_take[port] = 0;
+    foreach (rx_since_reset[port]) rx_since_reset[port] = 0;
     model_reset();
-    last_activity = 0;
 
     time_sec = {next_random(), next_random()};
     time_nsec = 30'(pick(0, 999_999_999));
     time_frac = next_random();
-    time_res = {next_random(), 8'(next_random()), time_frac[23:0]};
+    time_res = {16'd0, next_random(), 8'(next_random()), time_frac[23:0]};
     time_epoch = epoch_t'(pick(0, 3));
 
     rst_n = 1'b0;
@@ -1067,33 +1124,28 @@ module tb_agr_tsq #(
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     rx_rst_n <= '1;
-    idle(8);
+    idle(16);
 
     test_reset_values();
     test_all_sources();
     test_full();
     test_push_and_pop();
+    test_holding();
     test_step();
+    test_second_boundary();
     test_overrun();
     test_mailbox_resets();
     test_random(20000);
 
     phase = "end";
     read_reg(A_DROPS);
-    idle(2);
+    idle(4);
     resolve_offers();
-    if (n_drop_pulses != all_drops) begin
-      fail($sformatf("%0d drop pulses, %0d drops in the model", n_drop_pulses, all_drops));
-    end
-    if (n_pushes != n_pops) fail($sformatf("%0d push pulses, %0d pops", n_pushes, n_pops));
     foreach (drop_pulses[port]) begin
       if (drop_pulses[port] != overruns[port]) begin
-        fail($sformatf("mailbox %0d: %0d drop pulses, %0d overruns", port, drop_pulses[port],
+        fail($sformatf("mailbox %0d: %0d drop pulses, %0d entries dropped", port, drop_pulses[port],
                        overruns[port]));
       end
-    end
-    foreach (offers[port]) begin
-      if (offers[port].size() != 0) fail($sformatf("mailbox %0d kept %0d offers", port, offers[port].size()));
     end
     foreach (pops_by_source[index]) begin
       if (pops_by_source[index] == 0) fail($sformatf("no entry popped from source %0d", index));
@@ -1101,13 +1153,20 @@ module tb_agr_tsq #(
     if (n_empty_reads == 0) fail("no read on an empty queue");
     if (n_step_set == 0 || n_step_clear == 0) fail("STEP not seen both ways");
     if (n_full_drops == 0) fail("no entry refused by a full queue");
+    if (n_holding_drops == 0) fail("no entry dropped at a holding register");
     if (n_overruns == 0) fail("no mailbox overrun");
-    if (quiet_count_checks == 0) fail("no COUNT checked at a quiet point");
-    $display("tb_agr_tsq: entries in a mailbox at a reset: %0d delivered, %0d lost", n_reset_kept,
-             n_reset_lost);
-    $display("tb_agr_tsq: NUM_PORTS %0d, TSQ_DEPTH %0d: %0d pops, %0d offers, %0d full drops, %0d overruns, %0d empty reads, STEP %0d set %0d clear",
-             NUM_PORTS, TSQ_DEPTH, n_pops, n_offers, n_full_drops, n_overruns, n_empty_reads,
-             n_step_set, n_step_clear);
+    if (n_read_at_write == 0 || n_full_read_at_write == 0) fail("no read in a write cycle, empty and full");
+    if (n_refused_offers == 0) fail("no offer in a receive reset window");
+    if (n_borrow == 0 || n_carry == 0) fail("no ingress time borrowed or carried a second");
+    $display("tb_agr_tsq: NUM_PORTS %0d, TSQ_DEPTH %0d, mailbox latency %0d", NUM_PORTS, TSQ_DEPTH,
+             mailbox_latency);
+    $display("tb_agr_tsq: %0d pushes, %0d pops, %0d offers, %0d refused when full, %0d at holding registers, %0d mailbox overruns",
+             n_pushes, n_pops, n_offers, n_full_drops, n_holding_drops, n_overruns);
+    $display("tb_agr_tsq: %0d empty reads, %0d reads in a write cycle (%0d full), STEP %0d set %0d clear, %0d borrows, %0d carries",
+             n_empty_reads, n_read_at_write, n_full_read_at_write, n_step_set, n_step_clear, n_borrow,
+             n_carry);
+    $display("tb_agr_tsq: around resets %0d entries kept, %0d lost, %0d offers refused", n_reset_kept,
+             n_reset_lost, n_refused_offers);
     if (errors != 0) $fatal(1, "tb_agr_tsq: %0d errors", errors);
     $display("TEST PASSED tb_agr_tsq");
     $finish;

@@ -1,0 +1,8 @@
++incdir+dv/unit/common
+rtl/agr_pkg.sv
+rtl/agr_sync.sv
+rtl/agr_ram.sv
+rtl/agr_tsq_mailbox.sv
+rtl/agr_tsq.sv
+dv/unit/agr_tsq/tb_agr_tsq.sv
+dv/unit/agr_tsq_p1d8/tb_agr_tsq_p1d8.sv
