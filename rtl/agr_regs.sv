@@ -33,6 +33,20 @@ module agr_regs
     input  logic           [ NUM_PORTS-1:0][2:0] i_rx_event_toggles,
     input  logic           [ NUM_PORTS-1:0]      i_origin_nonzero,
     input  logic                                 i_step_pulse,
+    output tf_cfg_t                              o_tf_cfg,
+    input  logic           [ NUM_PORTS-1:0]      i_rx_locked,
+    input  logic           [ NUM_PORTS-1:0]      i_lock_lost,
+    output reg_req_t                             o_tsq_reg,
+    input  logic           [          31:0]      i_tsq_rdata,
+    input  logic                                 i_tsq_err,
+    input  logic                                 i_tsq_push,
+    input  logic                                 i_tsq_drop,
+    output reg_req_t                             o_event_reg,
+    input  logic           [          31:0]      i_event_rdata,
+    input  logic                                 i_event_err,
+    input  logic                                 i_pps_irq,
+    input  logic                                 i_strobe_disarm,
+    input  logic                                 i_event_irq,
     output logic                                 o_irq
 );
 
@@ -59,16 +73,10 @@ module agr_regs
   localparam addr_t ADDR_TF_GAIN = 12'h140;
   localparam addr_t ADDR_TF_LOCK_BOUND = 12'h144;
   localparam addr_t ADDR_TF_LOCK_COUNT = 12'h148;
-  localparam addr_t ADDR_TSQ_STATUS = 12'h180;
-  localparam addr_t ADDR_TSQ_TAG = 12'h184;
-  localparam addr_t ADDR_TSQ_TIME = 12'h188;
-  localparam addr_t ADDR_TSQ_DROPS = 12'h18C;
-  localparam addr_t ADDR_PPS_WIDTH = 12'h1C0;
-  localparam addr_t ADDR_STROBE_SEC = 12'h1C4;
-  localparam addr_t ADDR_STROBE_NSEC = 12'h1C8;
-  localparam addr_t ADDR_STROBE_PERIOD = 12'h1CC;
-  localparam addr_t ADDR_STROBE_CTRL = 12'h1D0;
-  localparam addr_t ADDR_EVENT_CTRL = 12'h1D4;
+  localparam addr_t ADDR_TSQ_FIRST = 12'h180;
+  localparam addr_t ADDR_TSQ_LAST = 12'h18C;
+  localparam addr_t ADDR_EVENT_FIRST = 12'h1C0;
+  localparam addr_t ADDR_EVENT_LAST = 12'h1D4;
   localparam addr_t ADDR_COUNTER_BASE = 12'h400;
 
   // ==========================================================================
@@ -86,12 +94,26 @@ module agr_regs
   localparam int SETTLE_W = TOGGLE_STAGES + 1;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
+  localparam int PENDING_W = 3;
+  localparam int SLOT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int STATUS_PORTS_W = 8;
 
   // interrupt causes
   localparam int IRQ_COMMIT_DROP = 0;
   localparam int IRQ_ORIGIN_NONZERO = 1;
   localparam int IRQ_STEP_DONE = 2;
+  localparam int IRQ_TSQ_PUSH = 3;
+  localparam int IRQ_TSQ_DROP = 4;
+  localparam int IRQ_STROBE_DISARM = 5;
+  localparam int IRQ_LOCK_LOST = 6;
+  localparam int IRQ_PPS = 7;
+  localparam int IRQ_EVENT = 8;
+
+  // follower register fields
+  localparam int KP_LSB = 0;
+  localparam int KI_LSB = 8;
+  localparam int SHIFT_W = 5;
+  localparam int LOCK_W = 16;
 
   // counter kinds in register order
   localparam int KIND_EDITED = 0;
@@ -129,7 +151,11 @@ module agr_regs
   logic sel_set_commit;
   logic sel_shadow;
   logic sel_phc;
-  logic sel_tsq_tag;
+  logic sel_tf_gain;
+  logic sel_tf_lock_bound;
+  logic sel_tf_lock_count;
+  logic sel_tsq;
+  logic sel_event;
 
   assign sel_irq_status = (addr == ADDR_IRQ_STATUS);
   assign sel_irq_enable = (addr == ADDR_IRQ_ENABLE);
@@ -142,7 +168,11 @@ module agr_regs
   assign sel_set_rx_actions = (addr == ADDR_SET_RX_ACTIONS);
   assign sel_set_commit = (addr == ADDR_SET_COMMIT);
   assign sel_phc = (addr >= ADDR_PHC_FIRST) && (addr <= ADDR_PHC_LAST);
-  assign sel_tsq_tag = (addr == ADDR_TSQ_TAG);
+  assign sel_tf_gain = (addr == ADDR_TF_GAIN);
+  assign sel_tf_lock_bound = (addr == ADDR_TF_LOCK_BOUND);
+  assign sel_tf_lock_count = (addr == ADDR_TF_LOCK_COUNT);
+  assign sel_tsq = (addr >= ADDR_TSQ_FIRST) && (addr <= ADDR_TSQ_LAST);
+  assign sel_event = (addr >= ADDR_EVENT_FIRST) && (addr <= ADDR_EVENT_LAST);
 
   assign sel_shadow = sel_set_port | sel_set_tx_latency | sel_set_rx_latency |
                       sel_set_asymmetry | sel_set_tx_actions | sel_set_rx_actions;
@@ -174,48 +204,63 @@ module agr_regs
   } commit_state_e;
 
   // settings shadow
-  logic           [     PORT_W-1:0]                    set_port_r;
-  latency_t                                            set_tx_latency_r;
-  latency_t                                            set_rx_latency_r;
-  asym_t                                               set_asym_r;
-  action_t        [EVENT_TYPES-1:0]                    set_tx_actions_r;
-  action_t        [EVENT_TYPES-1:0]                    set_rx_actions_r;
+  logic           [     PORT_W-1:0]      set_port_r;
+  latency_t                              set_tx_latency_r;
+  latency_t                              set_rx_latency_r;
+  asym_t                                 set_asym_r;
+  action_t        [EVENT_TYPES-1:0]      set_tx_actions_r;
+  action_t        [EVENT_TYPES-1:0]      set_rx_actions_r;
 
   // commit
-  commit_state_e                                       commit_state_r;
-  commit_state_e                                       commit_state_nxt;
-  logic           [    TIMER_W-1:0]                    timer_r;
-  logic           [    TIMER_W-1:0]                    timer_nxt;
-  logic                                                ack_low_seen_r;
-  logic                                                ack_low_seen_nxt;
-  logic           [  NUM_PORTS-1:0]                    req_r;
-  logic           [  NUM_PORTS-1:0]                    req_nxt;
-  logic           [  NUM_PORTS-1:0]                    invalid_r;
-  logic           [  NUM_PORTS-1:0]                    invalid_nxt;
-  logic           [  NUM_PORTS-1:0]                    rx_valid_r;
-  logic           [  NUM_PORTS-1:0]                    rx_valid_nxt;
-  path_settings_t [  NUM_PORTS-1:0]                    tx_settings_r;
+  commit_state_e                         commit_state_r;
+  commit_state_e                         commit_state_nxt;
+  logic           [    TIMER_W-1:0]      timer_r;
+  logic           [    TIMER_W-1:0]      timer_nxt;
+  logic                                  ack_low_seen_r;
+  logic                                  ack_low_seen_nxt;
+  logic           [  NUM_PORTS-1:0]      req_r;
+  logic           [  NUM_PORTS-1:0]      req_nxt;
+  logic           [  NUM_PORTS-1:0]      invalid_r;
+  logic           [  NUM_PORTS-1:0]      invalid_nxt;
+  logic           [  NUM_PORTS-1:0]      rx_valid_r;
+  logic           [  NUM_PORTS-1:0]      rx_valid_nxt;
+  path_settings_t [  NUM_PORTS-1:0]      tx_settings_r;
 
   // status and interrupts
-  logic           [  NUM_PORTS-1:0]                    dropped_r;
-  logic           [  NUM_PORTS-1:0]                    dropped_nxt;
-  logic           [      IRQ_W-1:0]                    irq_status_r;
-  logic           [      IRQ_W-1:0]                    irq_status_nxt;
-  logic           [      IRQ_W-1:0]                    irq_enable_r;
+  logic           [  NUM_PORTS-1:0]      dropped_r;
+  logic           [  NUM_PORTS-1:0]      dropped_nxt;
+  logic           [      IRQ_W-1:0]      irq_status_r;
+  logic           [      IRQ_W-1:0]      irq_status_nxt;
+  logic           [      IRQ_W-1:0]      irq_enable_r;
+
+  // follower settings
+  tf_cfg_t                               tf_cfg_r;
 
   // crossings
-  logic           [  NUM_PORTS-1:0]                    ack_sync;
-  logic           [  NUM_PORTS-1:0]                    ready_sync;
-  logic           [  NUM_PORTS-1:0]                    ready_prev_r;
-  logic           [  NUM_PORTS-1:0][              2:0] toggle_sync;
-  logic           [  NUM_PORTS-1:0][              2:0] toggle_prev_r;
-  logic           [   SETTLE_W-1:0]                    settle_r;
+  logic           [  NUM_PORTS-1:0]      ack_sync;
+  logic           [  NUM_PORTS-1:0]      ready_sync;
+  logic           [  NUM_PORTS-1:0]      ready_prev_r;
+  logic           [  NUM_PORTS-1:0][2:0] toggle_sync;
+  logic           [  NUM_PORTS-1:0][2:0] toggle_prev_r;
+  logic           [   SETTLE_W-1:0]      settle_r;
 
-  // counters
-  counter_t       [  NUM_PORTS-1:0][COUNTER_KINDS-1:0] count_r;
+  // counters, slot s of a ring holding port (head_r + s) mod NUM_PORTS
+  typedef logic [PENDING_W-1:0] pending_t;
 
-  logic                                                busy;
+  counter_t [COUNTER_KINDS-1:0][    NUM_PORTS-1:0] ring_r;
+  pending_t [    NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_r;
+  logic     [       SLOT_W-1:0]                    head_r;
+
+  logic                                            busy;
   assign busy = (commit_state_r != COMMIT_IDLE);
+
+  // slot of the port in the counter rings
+  logic [  SLOT_W:0] slot_gap;
+  logic [SLOT_W-1:0] counter_slot;
+
+  assign slot_gap = (SLOT_W + 1)'(counter_port) - (SLOT_W + 1)'(head_r);
+  assign counter_slot = slot_gap[SLOT_W] ? SLOT_W'(slot_gap + (SLOT_W + 1)'(NUM_PORTS)) :
+                                           SLOT_W'(slot_gap);
 
   // ==========================================================================
   // Refusals and write enable
@@ -236,8 +281,7 @@ module agr_regs
 
   assign refused = (i_pwrite & ~strobe_ok) |
                    (i_pwrite & (sel_shadow | sel_set_commit) & busy) |
-                   (i_pwrite & sel_set_commit & i_pwdata[0] & ~port_ok) |
-                   (~i_pwrite & sel_tsq_tag);
+                   (i_pwrite & sel_set_commit & i_pwdata[0] & ~port_ok);
 
   assign write_en = write_access & ~refused;
 
@@ -248,41 +292,46 @@ module agr_regs
     mapped    = 1'b1;
     read_data = '0;
     unique case (addr)
-      ADDR_ID: read_data = ID_VALUE;
+      ADDR_ID:             read_data = ID_VALUE;
       ADDR_CONFIG: begin
         read_data[3:0]  = 4'(NUM_PORTS);
         read_data[5:4]  = 2'(MAX_VLAN);
         read_data[14:8] = 7'(TSQ_DEPTH);
       end
-      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_r;
+      ADDR_IRQ_STATUS:     read_data[IRQ_W-1:0] = irq_status_r;
+      ADDR_IRQ_ENABLE:     read_data[IRQ_W-1:0] = irq_enable_r;
       ADDR_PORT_STATUS: begin
         read_data[NUM_PORTS-1:0]               = ready_sync;
+        read_data[STATUS_PORTS_W+:NUM_PORTS]   = i_rx_locked;
         read_data[2*STATUS_PORTS_W+:NUM_PORTS] = rx_valid_r;
       end
-      ADDR_RX_DROPPED: read_data[NUM_PORTS-1:0] = dropped_r;
-      ADDR_SET_PORT: read_data[PORT_W-1:0] = set_port_r;
+      ADDR_RX_DROPPED:     read_data[NUM_PORTS-1:0] = dropped_r;
+      ADDR_SET_PORT:       read_data[PORT_W-1:0] = set_port_r;
       ADDR_SET_TX_LATENCY: read_data[LAT_W-1:0] = set_tx_latency_r;
       ADDR_SET_RX_LATENCY: read_data[LAT_W-1:0] = set_rx_latency_r;
-      ADDR_SET_ASYMMETRY: read_data = 32'(set_asym_r);
+      ADDR_SET_ASYMMETRY:  read_data = 32'(set_asym_r);
       ADDR_SET_TX_ACTIONS: read_data[ACTIONS_W-1:0] = set_tx_actions_r;
       ADDR_SET_RX_ACTIONS: read_data[ACTIONS_W-1:0] = set_rx_actions_r;
-      ADDR_SET_COMMIT: read_data[0] = busy;
-      // unbuilt units read as after reset and ignore writes
-      ADDR_TF_GAIN, ADDR_TF_LOCK_BOUND, ADDR_TF_LOCK_COUNT, ADDR_TSQ_STATUS,
-      ADDR_TSQ_TAG, ADDR_TSQ_TIME, ADDR_TSQ_DROPS, ADDR_PPS_WIDTH,
-      ADDR_STROBE_SEC, ADDR_STROBE_NSEC, ADDR_STROBE_PERIOD, ADDR_STROBE_CTRL,
-      ADDR_EVENT_CTRL:
-      read_data = '0;
+      ADDR_SET_COMMIT:     read_data[0] = busy;
+      ADDR_TF_GAIN: begin
+        read_data[KP_LSB+:SHIFT_W] = tf_cfg_r.kp_shift;
+        read_data[KI_LSB+:SHIFT_W] = tf_cfg_r.ki_shift;
+      end
+      ADDR_TF_LOCK_BOUND:  read_data[LOCK_W-1:0] = tf_cfg_r.lock_bound;
+      ADDR_TF_LOCK_COUNT:  read_data[LOCK_W-1:0] = tf_cfg_r.lock_count;
       default: begin
         if (sel_phc) begin
           read_data = i_phc_rdata;
+        end else if (sel_tsq) begin
+          read_data = i_tsq_rdata;
+        end else if (sel_event) begin
+          read_data = i_event_rdata;
         end else if (sel_counter) begin
           // selected by compare so that no index runs past the counter array
-          for (int port = 0; port < NUM_PORTS; port++) begin
+          for (int slot = 0; slot < NUM_PORTS; slot++) begin
             for (int kind = 0; kind < COUNTER_KINDS; kind++) begin
-              if (32'(counter_port) == port && 32'(counter_kind) == kind) begin
-                read_data = count_r[port][kind];
+              if (32'(counter_slot) == slot && 32'(counter_kind) == kind) begin
+                read_data = ring_r[kind][slot];
               end
             end
           end
@@ -293,17 +342,30 @@ module agr_regs
     endcase
   end
 
-  assign o_pready  = i_rst_n;
-  assign o_prdata  = read_access ? read_data : '0;
-  assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err));
+  assign o_pready = i_rst_n;
+  assign o_prdata = read_access ? read_data : '0;
+  assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err) |
+                               (sel_tsq & i_tsq_err) | (sel_event & i_event_err));
 
-  // PHC block
+  // sub-block requests
   always_comb begin
-    o_phc_reg       = '0;
-    o_phc_reg.wr    = write_access & strobe_ok & sel_phc;
-    o_phc_reg.rd    = read_access & sel_phc;
-    o_phc_reg.addr  = addr;
-    o_phc_reg.wdata = i_pwdata;
+    o_phc_reg         = '0;
+    o_phc_reg.wr      = write_access & strobe_ok & sel_phc;
+    o_phc_reg.rd      = read_access & sel_phc;
+    o_phc_reg.addr    = addr;
+    o_phc_reg.wdata   = i_pwdata;
+
+    o_tsq_reg         = '0;
+    o_tsq_reg.wr      = write_access & strobe_ok & sel_tsq;
+    o_tsq_reg.rd      = read_access & sel_tsq;
+    o_tsq_reg.addr    = addr;
+    o_tsq_reg.wdata   = i_pwdata;
+
+    o_event_reg       = '0;
+    o_event_reg.wr    = write_access & strobe_ok & sel_event;
+    o_event_reg.rd    = read_access & sel_event;
+    o_event_reg.addr  = addr;
+    o_event_reg.wdata = i_pwdata;
   end
 
   // ==========================================================================
@@ -318,6 +380,7 @@ module agr_regs
       set_tx_actions_r <= '0;
       set_rx_actions_r <= '0;
       irq_enable_r     <= '0;
+      tf_cfg_r         <= TF_CFG_RESET;
     end else if (write_en) begin
       if (sel_set_port) begin
         set_port_r <= i_pwdata[PORT_W-1:0];
@@ -340,8 +403,20 @@ module agr_regs
       if (sel_irq_enable) begin
         irq_enable_r <= i_pwdata[IRQ_W-1:0];
       end
+      if (sel_tf_gain) begin
+        tf_cfg_r.kp_shift <= i_pwdata[KP_LSB+:SHIFT_W];
+        tf_cfg_r.ki_shift <= i_pwdata[KI_LSB+:SHIFT_W];
+      end
+      if (sel_tf_lock_bound) begin
+        tf_cfg_r.lock_bound <= i_pwdata[LOCK_W-1:0];
+      end
+      if (sel_tf_lock_count) begin
+        tf_cfg_r.lock_count <= i_pwdata[LOCK_W-1:0];
+      end
     end
   end
+
+  assign o_tf_cfg = tf_cfg_r;
 
   // ==========================================================================
   // Commit handshake
@@ -519,30 +594,72 @@ module agr_regs
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_counters
-    logic [              2:0] rx_change;
-    logic [COUNTER_KINDS-1:0] tx_hit;
-    logic [COUNTER_KINDS-1:0] rx_hit;
+  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] tx_hit;
+  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] rx_hit;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_hits
+    logic [2:0] rx_change;
 
     assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) &
                        {3{settle_r[SETTLE_W-1] & ready_sync[p]}};
 
     // toggle bits follow the path_events_t packing
-    assign tx_hit[KIND_EDITED] = i_tx_events[p].edited;
-    assign tx_hit[KIND_SKIPPED] = i_tx_events[p].skipped;
-    assign tx_hit[KIND_ERRORED] = i_tx_events[p].errored;
-    assign rx_hit[KIND_EDITED] = rx_change[2];
-    assign rx_hit[KIND_SKIPPED] = rx_change[1];
-    assign rx_hit[KIND_ERRORED] = rx_change[0];
+    assign tx_hit[p][KIND_EDITED] = i_tx_events[p].edited;
+    assign tx_hit[p][KIND_SKIPPED] = i_tx_events[p].skipped;
+    assign tx_hit[p][KIND_ERRORED] = i_tx_events[p].errored;
+    assign rx_hit[p][KIND_EDITED] = rx_change[2];
+    assign rx_hit[p][KIND_SKIPPED] = rx_change[1];
+    assign rx_hit[p][KIND_ERRORED] = rx_change[0];
+  end
 
-    for (genvar k = 0; k < COUNTER_KINDS; k++) begin : g_kind
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          count_r[p][k] <= '0;
-        end else begin
-          count_r[p][k] <= count_r[p][k] + COUNTER_W'(tx_hit[k]) + COUNTER_W'(rx_hit[k]);
+  // Events wait in a pending count until their port's counters pass slot 0,
+  // where one adder per kind adds them. A port comes round every NUM_PORTS
+  // cycles, and the pending count covers the events of both directions in
+  // that time.
+  logic [SLOT_W-1:0] head_nxt;
+  pending_t [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_nxt;
+  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_over;
+  counter_t [COUNTER_KINDS-1:0][NUM_PORTS-1:0] ring_nxt;
+
+  assign head_nxt = (32'(head_r) == NUM_PORTS - 1) ? '0 : head_r + 1'b1;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < COUNTER_KINDS; k++) begin
+        logic [PENDING_W:0] sum;
+        sum = (32'(head_r) == p) ? '0 : (PENDING_W + 1)'(pending_r[p][k]);
+        sum = sum + (PENDING_W + 1)'(tx_hit[p][k]) + (PENDING_W + 1)'(rx_hit[p][k]);
+        pending_nxt[p][k] = sum[PENDING_W] ? '1 : sum[PENDING_W-1:0];
+        pending_over[p][k] = sum[PENDING_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < COUNTER_KINDS; k++) begin
+      pending_t head_pending;
+      head_pending = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (32'(head_r) == p) begin
+          head_pending = pending_r[p][k];
         end
       end
+      for (int slot = 0; slot < NUM_PORTS - 1; slot++) begin
+        ring_nxt[k][slot] = ring_r[k][slot+1];
+      end
+      ring_nxt[k][NUM_PORTS-1] = ring_r[k][0] + COUNTER_W'(head_pending);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r    <= '0;
+      pending_r <= '0;
+      ring_r    <= '0;
+    end else begin
+      head_r    <= head_nxt;
+      pending_r <= pending_nxt;
+      ring_r    <= ring_nxt;
     end
   end
 
@@ -558,6 +675,12 @@ module agr_regs
     irq_set[IRQ_COMMIT_DROP]    = drop | (|ready_fall);
     irq_set[IRQ_ORIGIN_NONZERO] = |i_origin_nonzero;
     irq_set[IRQ_STEP_DONE]      = i_step_pulse;
+    irq_set[IRQ_TSQ_PUSH]       = i_tsq_push;
+    irq_set[IRQ_TSQ_DROP]       = i_tsq_drop;
+    irq_set[IRQ_STROBE_DISARM]  = i_strobe_disarm;
+    irq_set[IRQ_LOCK_LOST]      = |i_lock_lost;
+    irq_set[IRQ_PPS]            = i_pps_irq;
+    irq_set[IRQ_EVENT]          = i_event_irq;
   end
 
   // a cause that fires in the cycle of its clear stays set
@@ -618,6 +741,13 @@ module agr_regs
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         dropped_r[p] && !dropped_clear[p] |=> dropped_r[p]);
   end
+
+  // events of one path at least three cycles apart never fill a pending count
+  a_pending_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_over == '0);
+
+  a_head_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_r) < NUM_PORTS);
 
   for (genvar i = 0; i < IRQ_W; i++) begin : g_irq_checks
     a_irq_hold :

@@ -7,12 +7,16 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <sstream>
 #include <type_traits>
 
 #include "Vagr_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace bench {
 
@@ -78,6 +82,11 @@ bool start_lane(const Word& word, bool* lane4) {
 }
 
 }  // namespace
+
+std::map<std::string, NamedTest>& extra_tests() {
+  static std::map<std::string, NamedTest> tests;
+  return tests;
+}
 
 // ----------------------------------------------------------------------------
 // Frame files
@@ -157,7 +166,13 @@ Bench::Bench(const std::string& test, uint32_t seed, int argc, char** argv)
   top_->eval();
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+#if VM_COVERAGE
+  // the coverage run names its data file; a plain run writes none
+  if (const char* file = std::getenv("AGR_COVERAGE_FILE")) context_->coveragep()->write(file);
+#endif
+}
 
 void Bench::set_rx_ppm(int port, double ppm) {
   // positive offsets make the receive clock faster than the core clock
@@ -505,6 +520,8 @@ void Bench::pre_edge_core() {
     last_read_value_.assign(NUM_PORTS * 3, 0);
     if (epochs_.empty()) epochs_.emplace_back();
   }
+
+  for (const auto& monitor : core_monitors) monitor();
 }
 
 void Bench::post_edge_core() {
@@ -566,6 +583,17 @@ void Bench::post_edge_rx(int port) {
   state.cycle++;
   drive_path(state);
 }
+
+// ----------------------------------------------------------------------------
+// Time outputs, event inputs and interrupt
+// ----------------------------------------------------------------------------
+void Bench::set_event(int input, bool level) { put_bits(top_->i_event, input, 1, level ? 1 : 0); }
+
+bool Bench::pps_out() const { return top_->o_pps != 0; }
+
+bool Bench::strobe_out() const { return top_->o_strobe != 0; }
+
+bool Bench::irq_out() const { return top_->o_irq != 0; }
 
 // ----------------------------------------------------------------------------
 // APB driver
