@@ -128,3 +128,19 @@ The targets and checks below have not been met or not yet run.
    * - Mutants M001 and M022
      - Waived as equivalent by reasoning, with the reasons in dv/mutants/waivers.txt. No waiver is left for
        later draws.
+
+Failing unit tests
+==================
+
+The unit tests below fail for the reason given and are listed in dv/known_failures.txt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - tb_agr_tsq, tb_agr_tsq_p1d8 and tb_agr_tsq_p8d64, every seed and plain Verilator
+     - An ingress entry offered in the fourth receive cycle after a receive reset ends is taken and
+       queued. The specification refuses every entry in the first four cycles. Entries in cycles 1 to 3
+       are refused as specified, and every other check of the three benches passes.

@@ -40,42 +40,42 @@ module tb_agr_tsq #(
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                                clk;
-  logic                                rst_n;
-  logic        [   NUM_PORTS-1:0]      rx_clk;
-  logic        [   NUM_PORTS-1:0]      rx_free;
-  logic                                rx_locked_to_core;
-  logic        [   NUM_PORTS-1:0]      rx_rst_n;
+  logic                           clk;
+  logic                           rst_n;
+  logic        [   NUM_PORTS-1:0] rx_clk;
+  logic        [   NUM_PORTS-1:0] rx_free;
+  logic                           rx_locked_to_core;
+  logic        [   NUM_PORTS-1:0] rx_rst_n;
 
-  reg_req_t                            reg_req;
-  logic        [              31:0]    rdata;
-  logic                                err;
-  logic                                push;
-  logic                                drop;
-  tod_t                                tod;
-  corr_t                               res;
-  epoch_t                              epoch;
+  reg_req_t                       reg_req;
+  logic        [            31:0] rdata;
+  logic                           err;
+  logic                           push;
+  logic                           drop;
+  tod_t                           tod;
+  corr_t                          res;
+  epoch_t                         epoch;
 
-  logic        [   NUM_PORTS-1:0]      tx_valid;
-  frame_desc_t [   NUM_PORTS-1:0]      tx_desc;
-  tod_ns_t     [   NUM_PORTS-1:0]      tx_tod;
-  epoch_t      [   NUM_PORTS-1:0]      tx_epoch;
+  logic        [   NUM_PORTS-1:0] tx_valid;
+  frame_desc_t [   NUM_PORTS-1:0] tx_desc;
+  tod_ns_t     [   NUM_PORTS-1:0] tx_tod;
+  epoch_t      [   NUM_PORTS-1:0] tx_epoch;
 
-  logic        [   NUM_PORTS-1:0]      ts_valid;
-  frame_desc_t [   NUM_PORTS-1:0]      ts_desc;
-  corr_t       [   NUM_PORTS-1:0]      ts_corr;
-  epoch_t      [   NUM_PORTS-1:0]      ts_epoch;
+  logic        [   NUM_PORTS-1:0] ts_valid;
+  frame_desc_t [   NUM_PORTS-1:0] ts_desc;
+  corr_t       [   NUM_PORTS-1:0] ts_corr;
+  epoch_t      [   NUM_PORTS-1:0] ts_epoch;
 
-  logic        [   NUM_PORTS-1:0]      mb_valid;
-  tsq_tag_t    [   NUM_PORTS-1:0]      mb_tag;
-  corr_t       [   NUM_PORTS-1:0]      mb_corr;
-  epoch_t      [   NUM_PORTS-1:0]      mb_epoch;
-  logic        [   NUM_PORTS-1:0]      mb_take;
-  logic        [   NUM_PORTS-1:0]      mb_drop;
+  logic        [   NUM_PORTS-1:0] mb_valid;
+  tsq_tag_t    [   NUM_PORTS-1:0] mb_tag;
+  corr_t       [   NUM_PORTS-1:0] mb_corr;
+  epoch_t      [   NUM_PORTS-1:0] mb_epoch;
+  logic        [   NUM_PORTS-1:0] mb_take;
+  logic        [   NUM_PORTS-1:0] mb_drop;
 
-  logic        [EVENT_INPUTS-1:0]      ev_valid;
-  tsq_time_t   [EVENT_INPUTS-1:0]      ev_time;
-  epoch_t      [EVENT_INPUTS-1:0]      ev_epoch;
+  logic        [EVENT_INPUTS-1:0] ev_valid;
+  tsq_time_t   [EVENT_INPUTS-1:0] ev_time;
+  epoch_t      [EVENT_INPUTS-1:0] ev_epoch;
 
   agr_tsq #(
       .NUM_PORTS(NUM_PORTS),
@@ -172,21 +172,21 @@ module tb_agr_tsq #(
   // The time-of-day fraction and the residence counter share their low 24
   // bits of 2^-32 ns, so the time of day less the residence counter is
   // constant on bits 39:8 between steps.
-  logic   [ 47:0] time_sec;
-  logic   [ 29:0] time_nsec;
-  logic   [ 31:0] time_frac;
-  logic   [ 79:0] time_res;
-  epoch_t         time_epoch;
-  longint         cycle;
-  bit             step_request;
-  logic   [ 31:0] step_nsec;
+  logic   [47:0] time_sec;
+  logic   [29:0] time_nsec;
+  logic   [31:0] time_frac;
+  logic   [79:0] time_res;
+  epoch_t        time_epoch;
+  longint        cycle;
+  bit            step_request;
+  logic   [31:0] step_nsec;
 
   task automatic time_advance();
     logic [32:0] frac_sum;
     logic [30:0] nsec_sum;
-    frac_sum = {1'b0, time_frac} + {1'b0, INCREMENT[31:0]};
+    frac_sum  = {1'b0, time_frac} + {1'b0, INCREMENT[31:0]};
     time_frac = frac_sum[31:0];
-    nsec_sum = {1'b0, time_nsec} + 31'(INCREMENT[33:32]) + 31'(frac_sum[32]);
+    nsec_sum  = {1'b0, time_nsec} + 31'(INCREMENT[33:32]) + 31'(frac_sum[32]);
     if (step_request) begin
       nsec_sum += 31'(step_nsec);
       time_epoch++;
@@ -229,42 +229,42 @@ module tb_agr_tsq #(
     corr_t       corr;
     epoch_t      epoch;
     offer_kind_e kind;
+    int          rx_cycle;
   } offer_t;
 
-  entry_t              queue_model [$];
-  entry_t              pipeline    [$];
-  entry_t              holding     [SOURCES];
-  bit                  holding_full[SOURCES];
-  logic        [31:0]  model_drops;
-  int                  drops_last_cycle;
-  tsq_time_t           model_time;
-  longint              drop_cycles [$];
-  logic [NUM_PORTS-1:0] take_last;
+  entry_t                    queue_model          [        $];
+  entry_t                    pipeline             [        $];
+  entry_t                    holding              [  SOURCES];
+  bit                        holding_full         [  SOURCES];
+  logic      [         31:0] model_drops;
+  int                        drops_last_cycle;
+  tsq_time_t                 model_time;
+  longint                    drop_cycles          [        $];
+  logic      [NUM_PORTS-1:0] take_last;
 
-  offer_t              offers      [NUM_PORTS][$];
-  int                  overruns    [NUM_PORTS];
-  int                  drop_pulses [NUM_PORTS];
-  int                  rx_since_reset[NUM_PORTS];
-  longint              core_window_end;
+  offer_t                    offers               [NUM_PORTS] [$];
+  int                        overruns             [NUM_PORTS];
+  int                        drop_pulses          [NUM_PORTS];
+  longint                    core_window_end;
 
   // coverage of the cases the test must reach
-  longint n_pushes;
-  longint n_pops;
-  longint n_offers;
-  int     n_empty_reads;
-  int     n_step_set;
-  int     n_step_clear;
-  int     n_overruns;
-  int     n_full_drops;
-  int     n_holding_drops;
-  int     n_read_at_write;
-  int     n_full_read_at_write;
-  int     n_reset_lost;
-  int     n_reset_kept;
-  int     n_refused_offers;
-  int     n_borrow;
-  int     n_carry;
-  int     pops_by_source[SOURCES];
+  longint                    n_pushes;
+  longint                    n_pops;
+  longint                    n_offers;
+  int                        n_empty_reads;
+  int                        n_step_set;
+  int                        n_step_clear;
+  int                        n_overruns;
+  int                        n_full_drops;
+  int                        n_holding_drops;
+  int                        n_read_at_write;
+  int                        n_full_read_at_write;
+  int                        n_reset_lost;
+  int                        n_reset_kept;
+  int                        n_refused_offers;
+  int                        n_borrow;
+  int                        n_carry;
+  int                        pops_by_source       [  SOURCES];
 
   function automatic tsq_tag_t frame_tag(input int port, input bit ingress,
                                          input logic [1:0] msg_type, input logic [7:0] domain,
@@ -282,9 +282,9 @@ module tb_agr_tsq #(
   // time word fold: nanoseconds from 2^-8 ns less a signed residence
   function automatic tsq_time_t fold_time(input logic [1:0] sec, input logic [29:0] nsec,
                                           input logic [7:0] fine, input logic signed [31:0] d);
-    longint     fine_time;
-    longint     whole;
-    logic [1:0] seconds;
+    longint       fine_time;
+    longint       whole;
+    logic   [1:0] seconds;
     fine_time = longint'(nsec) * 256 + longint'(fine) - longint'(d);
     whole = (fine_time + 128) >>> 8;
     seconds = sec;
@@ -301,13 +301,14 @@ module tb_agr_tsq #(
   endfunction
 
   // intake: STEP and the ingress time from this cycle's time and epoch
-  function automatic void intake(ref entry_t entry);
+  function automatic entry_t intake(input entry_t entry);
     logic signed [31:0] residence;
     entry.tag.step = entry.epoch != epoch;
     if (entry.ingress) begin
       residence = signed'(res[39:8] - entry.corr[39:8]);
       entry.time_word = fold_time(tod.sec[1:0], tod.nsec, tod.frac[31:24], residence);
     end
+    return entry;
   endfunction
 
   function automatic void model_reset();
@@ -334,7 +335,11 @@ module tb_agr_tsq #(
     entry = '{
         source: port,
         granted: cycle,
-        tag: frame_tag(port, 1'b1, mb_tag[port].msg_type, mb_tag[port].domain, mb_tag[port].seq_id),
+        tag:
+        frame_tag
+        (
+            port, 1'b1, mb_tag[port].msg_type, mb_tag[port].domain, mb_tag[port].seq_id
+        ),
         ingress: 1'b1,
         corr: mb_corr[port],
         epoch: mb_epoch[port],
@@ -348,7 +353,13 @@ module tb_agr_tsq #(
           offer.epoch == mb_epoch[port] && offer.desc.domain == mb_tag[port].domain &&
           offer.desc.msg_type[1:0] == mb_tag[port].msg_type) begin
         matched = 1'b1;
-        if (offer.kind == OFFER_REFUSED) fail($sformatf("mailbox %0d took an entry in its reset window", port));
+        if (offer.kind == OFFER_REFUSED) begin
+          fail($sformatf(
+               "mailbox %0d took an entry offered in receive cycle %0d after its reset",
+               port,
+               offer.rx_cycle
+               ));
+        end
         if (offer.kind == OFFER_OPTIONAL) n_reset_kept++;
       end else if (offer.kind == OFFER_NORMAL) begin
         count_overrun(port);
@@ -357,8 +368,13 @@ module tb_agr_tsq #(
       end
     end
     if (!matched) begin
-      fail($sformatf("mailbox %0d delivered tag %08h, operand %016h, epoch %0d, never offered",
-                     port, mb_tag[port], mb_corr[port], mb_epoch[port]));
+      fail($sformatf(
+           "mailbox %0d delivered tag %08h, operand %016h, epoch %0d, never offered",
+           port,
+           mb_tag[port],
+           mb_corr[port],
+           mb_epoch[port]
+           ));
     end
     return entry;
   endfunction
@@ -381,12 +397,12 @@ module tb_agr_tsq #(
   bit core_reset_edge;
 
   always @(posedge clk) begin : model_step
-    logic [11:0]          offset;
-    int                   start_count;
-    int                   drops_now;
-    bit                   write_now;
-    logic [NUM_PORTS-1:0] take_expected;
-    entry_t               entry;
+    logic   [         11:0] offset;
+    int                     start_count;
+    int                     drops_now;
+    bit                     write_now;
+    logic   [NUM_PORTS-1:0] take_expected;
+    entry_t                 entry;
     cycle++;
 
     if (!rst_n) begin
@@ -415,8 +431,13 @@ module tb_agr_tsq #(
             end else begin
               entry = queue_model.pop_front();
               if (err !== 1'b0 || rdata !== 32'(entry.tag)) begin
-                fail($sformatf("TSQ_TAG %08h error %b, model %08h from source %0d", rdata, err,
-                               32'(entry.tag), entry.source));
+                fail($sformatf(
+                     "TSQ_TAG %08h error %b, model %08h from source %0d",
+                     rdata,
+                     err,
+                     32'(entry.tag),
+                     entry.source
+                     ));
               end
               model_time = entry.time_word;
               pops_by_source[entry.source]++;
@@ -488,7 +509,8 @@ module tb_agr_tsq #(
 
       // intake one cycle after the grant, after this cycle's grant
       foreach (pipeline[index]) begin
-        if (pipeline[index].granted == cycle - (write_delay - 2)) intake(pipeline[index]);
+        if (pipeline[index].granted == cycle - (write_delay - 2))
+          pipeline[index] = intake(pipeline[index]);
       end
 
       // pulses of this cycle load the holding registers from the next
@@ -497,8 +519,11 @@ module tb_agr_tsq #(
           entry = '{
               source: NUM_PORTS + port,
               granted: 0,
-              tag: frame_tag(port, 1'b0, tx_desc[port].msg_type[1:0], tx_desc[port].domain,
-                             tx_desc[port].seq_id),
+              tag:
+              frame_tag
+              (
+                port, 1'b0, tx_desc[port].msg_type[1:0], tx_desc[port].domain, tx_desc[port].seq_id
+              ),
               ingress: 1'b0,
               corr: '0,
               epoch: tx_epoch[port],
@@ -522,7 +547,11 @@ module tb_agr_tsq #(
               ingress: 1'b0,
               corr: '0,
               epoch: ev_epoch[input_index],
-              time_word: fold_time(ev_time[input_index].sec, ev_time[input_index].nsec, 8'd0, 32'sd0)
+              time_word:
+              fold_time
+              (
+                ev_time[input_index].sec, ev_time[input_index].nsec, 8'd0, 32'sd0
+              )
           };
           entry.tag.kind = 1'b1;
           entry.tag.port = 3'(input_index);
@@ -570,14 +599,6 @@ module tb_agr_tsq #(
     core_reset_edge = !rst_n;
   end
 
-  // receive cycles since each receive reset ended
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_count
-    always @(posedge rx_clk[p]) begin
-      if (!rx_rst_n[p]) rx_since_reset[p] = 0;
-      else if (rx_since_reset[p] < 1000) rx_since_reset[p]++;
-    end
-  end
-
   // ==========================================================================
   // Concurrent checks
   // ==========================================================================
@@ -591,8 +612,9 @@ module tb_agr_tsq #(
 
   // a mailbox entry stays until it is taken
   a_mailbox_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) (mb_valid & ~mb_take) != '0 |=>
-      ($past(mb_valid & ~mb_take) & ~mb_valid) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (mb_valid & ~mb_take) != '0 |=> ($past(
+      mb_valid & ~mb_take
+  ) & ~mb_valid) == '0)
   else fail("mailbox entry withdrawn");
 
   // ==========================================================================
@@ -613,7 +635,10 @@ module tb_agr_tsq #(
   task automatic egress_pulse(input logic [NUM_PORTS-1:0] ports, input bit old_epoch);
     for (int port = 0; port < NUM_PORTS; port++) begin
       tx_desc[port] <= random_desc();
-      tx_tod[port] <= '{sec: 48'({next_random(), next_random()}), nsec: 30'(pick(0, 999_999_999))};
+      tx_tod[port] <= '{
+          sec: 48'({next_random(), next_random()}),
+          nsec: 30'(pick(0, 999_999_999))
+      };
       tx_epoch[port] <= old_epoch ? time_epoch - 2'd1 : time_epoch;
     end
     tx_valid <= ports;
@@ -621,68 +646,130 @@ module tb_agr_tsq #(
 
   task automatic event_pulse(input logic [EVENT_INPUTS-1:0] inputs, input bit old_epoch);
     for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
-      ev_time[input_index] <= '{sec: 2'(pick(0, 3)), nsec: 30'(pick(0, 999_999_999))};
+      ev_time[input_index]  <= '{sec: 2'(pick(0, 3)), nsec: 30'(pick(0, 999_999_999))};
       ev_epoch[input_index] <= old_epoch ? time_epoch - 2'd1 : time_epoch;
     end
     ev_valid <= inputs;
   endtask
 
-  // one ingress frame offered in the receive domain of a port
-  task automatic offer(input int port, input bit old_epoch);
-    offer_start(port, old_epoch);
-    @(posedge rx_clk[port]);
-    offer_end(port);
+  // ==========================================================================
+  // Receive-side stimulus
+  // ==========================================================================
+  // Each port plays its own list of receive cycles, so that no edge control
+  // depends on a variable index. A cycle may hold an offer, a reset or both.
+  typedef struct {
+    bit          offer;
+    bit          reset;
+    bit          old_epoch;
+    offer_kind_e kind;
+    bit          residence_set;
+    longint      residence;
+  } rx_item_t;
+
+  rx_item_t rx_items     [NUM_PORTS] [$];
+  int       rx_high_edges[NUM_PORTS];
+
+  function automatic rx_item_t rx_cycle(input bit offer, input bit reset);
+    return
+    '{
+        offer: offer,
+        reset: reset,
+        old_epoch: 1'b0,
+        kind: OFFER_NORMAL,
+        residence_set: 1'b0,
+        residence: 0
+    }
+    ;
+  endfunction
+
+  function automatic void rx_offer(input int port, input bit old_epoch);
+    rx_item_t item;
+    item = rx_cycle(1'b1, 1'b0);
+    item.old_epoch = old_epoch;
+    rx_items[port].push_back(item);
+  endfunction
+
+  function automatic void rx_idle(input int port, input int cycles);
+    repeat (cycles) rx_items[port].push_back(rx_cycle(1'b0, 1'b0));
+  endfunction
+
+  function automatic void rx_reset(input int port, input int cycles);
+    repeat (cycles) rx_items[port].push_back(rx_cycle(1'b0, 1'b1));
+  endfunction
+
+  function automatic bit rx_busy();
+    foreach (rx_items[port]) if (rx_items[port].size() != 0) return 1'b1;
+    return ts_valid != '0;
+  endfunction
+
+  task automatic rx_wait();
+    while (rx_busy()) idle(1);
+    idle(1);
   endtask
 
-  // residence R - a of the next offers in 2^-16 ns, when set
-  bit     residence_set;
-  longint residence_next;
-
-  // Offers in a receive reset, in the blind cycles after it and around a
-  // core reset are never counted, and are kept only where the specification
-  // allows.
-  task automatic offer_start(input int port, input bit old_epoch);
+  // An offer is classified when it is driven. Offers in a receive reset or
+  // in the blind cycles after it are refused, and offers around a core
+  // reset may be lost without a count.
+  function automatic offer_t rx_entry(input int port, input rx_item_t item);
     offer_t entry;
     entry.desc = random_desc();
-    if (residence_set) begin
-      entry.corr = time_res[79:16] - 64'(residence_next);
+    if (item.residence_set) begin
+      entry.corr = time_res[79:16] - 64'(item.residence);
     end else begin
       entry.corr = time_res[79:16] - 64'(pick(0, 3_000_000)) * 64'd65536 / 64'd1000 -
           64'(pick(0, 65535));
       if (pick(0, 7) == 0) entry.corr = time_res[79:16] + 64'(pick(0, 65535));
     end
-    entry.epoch = old_epoch ? time_epoch - 2'd1 : time_epoch;
-    entry.kind = OFFER_NORMAL;
-    if (!rx_rst_n[port]) begin
+    entry.epoch = item.old_epoch ? time_epoch - 2'd1 : time_epoch;
+    entry.kind = item.kind;
+    entry.rx_cycle = item.reset ? 0 : rx_high_edges[port];
+    if (item.reset || rx_high_edges[port] <= RX_RESET_BLIND) begin
       entry.kind = OFFER_REFUSED;
       n_refused_offers++;
-    end else if (!rst_n || cycle < core_window_end) begin
+    end else if (entry.kind == OFFER_NORMAL && (!rst_n || cycle < core_window_end)) begin
       entry.kind = OFFER_OPTIONAL;
     end
-    offers[port].push_back(entry);
     n_offers++;
-    ts_valid[port] <= 1'b1;
-    ts_desc[port] <= entry.desc;
-    ts_corr[port] <= entry.corr;
-    ts_epoch[port] <= entry.epoch;
-  endtask
+    return entry;
+  endfunction
 
-  task automatic offer_end(input int port);
-    ts_valid[port] <= 1'b0;
-    ts_desc[port] <= random_desc();
-    ts_corr[port] <= {next_random(), next_random()};
-  endtask
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_drive
+    always @(posedge rx_clk[p]) begin
+      rx_item_t item;
+      offer_t   entry;
+      if (rx_rst_n[p]) begin
+        if (rx_high_edges[p] < 1000) rx_high_edges[p]++;
+      end else begin
+        rx_high_edges[p] = 0;
+      end
+      item = rx_cycle(1'b0, 1'b0);
+      if (rx_items[p].size() != 0) item = rx_items[p].pop_front();
+      rx_rst_n[p] <= !item.reset;
+      if (item.offer) begin
+        entry = rx_entry(p, item);
+        offers[p].push_back(entry);
+        ts_valid[p] <= 1'b1;
+        ts_desc[p]  <= entry.desc;
+        ts_corr[p]  <= entry.corr;
+        ts_epoch[p] <= entry.epoch;
+      end else begin
+        ts_valid[p] <= 1'b0;
+        ts_desc[p]  <= random_desc();
+        ts_corr[p]  <= {next_random(), next_random()};
+      end
+    end
+  end
 
   task automatic idle(input int cycles);
     repeat (cycles) begin
       @(posedge clk);
       tx_valid <= '0;
       ev_valid <= '0;
-      reg_req <= '0;
+      reg_req  <= '0;
     end
   endtask
 
-  task automatic access(input bit write, input logic [11:0] addr);
+  task automatic access (input bit write, input logic [11:0] addr);
     reg_req <= '{wr: write, rd: !write, addr: addr, wdata: {next_random()}};
   endtask
 
@@ -691,7 +778,7 @@ module tb_agr_tsq #(
     @(posedge clk);
     tx_valid <= '0;
     ev_valid <= '0;
-    access(1'b0, addr);
+    access (1'b0, addr);
   endtask
 
   function automatic bit model_busy();
@@ -740,9 +827,9 @@ module tb_agr_tsq #(
     read_reg(A_TIME);
     read_reg(A_DROPS);
     @(posedge clk);
-    access(1'b1, A_TAG);
+    access (1'b1, A_TAG);
     @(posedge clk);
-    access(1'b1, A_DROPS);
+    access (1'b1, A_DROPS);
     read_reg(A_DROPS);
     read_reg(A_STATUS);
     idle(2);
@@ -752,10 +839,8 @@ module tb_agr_tsq #(
   int mailbox_latency;
 
   task automatic measure_mailbox_latency();
-    @(posedge clk);
-    offer_start(0, 1'b0);
-    @(posedge clk);
-    offer_end(0);
+    rx_offer(0, 1'b0);
+    do @(posedge clk); while (ts_valid[0] !== 1'b1);
     mailbox_latency = 0;
     while (mb_valid[0] !== 1'b1) begin
       @(posedge clk);
@@ -772,9 +857,8 @@ module tb_agr_tsq #(
     measure_mailbox_latency();
     for (int round = 0; round < 3; round++) begin
       @(posedge clk);
-      for (int port = 0; port < NUM_PORTS; port++) offer_start(port, round == 1);
-      @(posedge clk);
-      for (int port = 0; port < NUM_PORTS; port++) offer_end(port);
+      for (int port = 0; port < NUM_PORTS; port++) rx_offer(port, round == 1);
+      do @(posedge clk); while (ts_valid[0] !== 1'b1);
       repeat (mailbox_latency - 1) @(posedge clk);
       egress_pulse('1, round == 2);
       event_pulse('1, round == 2);
@@ -805,7 +889,7 @@ module tb_agr_tsq #(
         idle(SOURCES);
       end
       for (int port = 0; port < NUM_PORTS; port++) begin
-        offer(port, 1'b0);
+        rx_offer(port, 1'b0);
         idle(MAILBOX_BUSY);
       end
       read_reg(A_DROPS);
@@ -813,7 +897,7 @@ module tb_agr_tsq #(
       if (round == 1) begin
         for (int index = 0; index < 12; index++) begin
           @(posedge clk);
-          access(1'b0, A_TAG);
+          access (1'b0, A_TAG);
           if (index % 2 == 0) egress_pulse(NUM_PORTS'(1) << pick(0, NUM_PORTS - 1), 1'b0);
           else tx_valid <= '0;
         end
@@ -836,7 +920,7 @@ module tb_agr_tsq #(
       idle(QUIET);
       for (int index = 0; index < 24; index++) begin
         @(posedge clk);
-        access(1'b0, A_TAG);
+        access (1'b0, A_TAG);
         if (index % 3 == round % 3) egress_pulse(NUM_PORTS'(1) << pick(0, NUM_PORTS - 1), 1'b0);
         else if (index % 5 == 0) event_pulse(EVENT_INPUTS'(1) << pick(0, EVENT_INPUTS - 1), 1'b0);
         else begin
@@ -853,7 +937,7 @@ module tb_agr_tsq #(
   task automatic test_holding();
     phase = "holding registers";
     for (int gap = 1; gap <= NUM_PORTS + 3; gap++) begin
-      offer(0, 1'b0);
+      rx_offer(0, 1'b0);
       @(posedge clk);
       egress_pulse('1, 1'b0);
       event_pulse('1, 1'b0);
@@ -875,11 +959,12 @@ module tb_agr_tsq #(
     egress_pulse('1, 1'b0);
     event_pulse('1, 1'b1);
     idle(SOURCES + 2);
-    for (int port = 0; port < NUM_PORTS; port++) offer(port, 1'b1);
+    for (int port = 0; port < NUM_PORTS; port++) rx_offer(port, 1'b1);
     idle(MAILBOX_BUSY);
     // a step between the ingress sample and the intake
     for (int port = 0; port < NUM_PORTS; port++) begin
-      offer(port, 1'b0);
+      rx_offer(port, 1'b0);
+      rx_wait();
       step_nsec = 32'(pick(1, 1000));
       step_request = 1'b1;
       idle(MAILBOX_BUSY);
@@ -892,19 +977,21 @@ module tb_agr_tsq #(
     phase = "ingress time at a second boundary";
     for (int round = 0; round < 4; round++) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
+        rx_item_t item;
         idle(QUIET);
-        residence_set = 1'b1;
+        item = rx_cycle(1'b1, 1'b0);
+        item.residence_set = 1'b1;
         if (round % 2 == 0) begin
           // arrival before the second, intake after it
           time_nsec = 30'd999_999_990 - 30'(pick(0, 8));
-          residence_next = 64'(pick(20, 2000)) * 65536;
+          item.residence = longint'(pick(20, 2000)) * 65536;
         end else begin
           // arrival in the future by up to 100 ns, intake just before the second
           time_nsec = 30'd999_999_950 - 30'(pick(0, 10));
-          residence_next = -64'(pick(40, 100)) * 65536 - 64'(pick(0, 65535));
+          item.residence = -longint'(pick(40, 100)) * 65536 - longint'(pick(0, 65535));
         end
-        offer(port, 1'b0);
-        residence_set = 1'b0;
+        rx_items[port].push_back(item);
+        rx_wait();
       end
     end
     drain();
@@ -914,44 +1001,47 @@ module tb_agr_tsq #(
   task automatic test_mailbox_resets();
     int port;
     phase = "receive reset with an entry in a mailbox";
-    port = pick(0, NUM_PORTS - 1);
-    offer(port, 1'b0);
-    offers[port][$].kind = OFFER_OPTIONAL;
-    rx_rst_n[port] <= 1'b0;
-    repeat (2) @(posedge rx_clk[port]);
-    offer(port, 1'b0);
-    repeat (3 + pick(0, 3)) @(posedge rx_clk[port]);
-    rx_rst_n[port] <= 1'b1;
-    // the first receive cycles after the reset, then the first that counts
-    for (int index = 1; index <= RX_RESET_BLIND + 1; index++) begin
-      @(posedge rx_clk[port]);
-      if (index == 1 || index >= RX_RESET_BLIND) begin
-        offer(port, 1'b0);
-        if (index <= RX_RESET_BLIND) begin
-          offers[port][$].kind = OFFER_REFUSED;
-          n_refused_offers++;
-        end
-      end
+    port  = pick(0, NUM_PORTS - 1);
+    begin
+      rx_item_t item;
+      item = rx_cycle(1'b1, 1'b0);
+      item.kind = OFFER_OPTIONAL;
+      rx_items[port].push_back(item);
+      rx_reset(port, 2);
+      rx_items[port].push_back(rx_cycle(1'b1, 1'b1));
+      rx_reset(port, 2 + pick(0, 3));
+      // the release cycle and blind cycles 1 to 4, then cycle 5
+      rx_idle(port, 1);
+      rx_offer(port, 1'b0);
+      rx_idle(port, RX_RESET_BLIND - 2);
+      rx_offer(port, 1'b0);
+      rx_offer(port, 1'b0);
     end
+    rx_wait();
     idle(MAILBOX_BUSY);
     drain();
 
     phase = "core reset with an entry in a mailbox";
-    port = pick(0, NUM_PORTS - 1);
+    port  = pick(0, NUM_PORTS - 1);
     @(posedge clk);
     egress_pulse('1, 1'b0);
     event_pulse('1, 1'b0);
-    offer(port, 1'b0);
-    offers[port][$].kind = OFFER_OPTIONAL;
+    begin
+      rx_item_t item;
+      item = rx_cycle(1'b1, 1'b0);
+      item.kind = OFFER_OPTIONAL;
+      rx_items[port].push_back(item);
+    end
+    while (ts_valid[port] !== 1'b1) @(posedge clk);
     core_reset(4);
     // first cycle after the reset: a read, egress and event entries and an offer
     @(posedge clk);
-    access(1'b0, A_TAG);
+    access (1'b0, A_TAG);
     egress_pulse('1, 1'b0);
     event_pulse(EVENT_INPUTS'(1), 1'b0);
-    offer(port, 1'b0);
+    rx_offer(port, 1'b0);
     idle(CORE_RESET_WINDOW + MAILBOX_BUSY);
-    offer(port, 1'b0);
+    rx_offer(port, 1'b0);
     idle(MAILBOX_BUSY);
     drain();
 
@@ -959,17 +1049,17 @@ module tb_agr_tsq #(
     for (int index = 0; index < 8; index++) begin
       @(posedge clk);
       egress_pulse(NUM_PORTS'(pick(0, (1 << NUM_PORTS) - 1)), 1'b0);
-      access(1'b0, A_TAG);
+      access (1'b0, A_TAG);
       @(posedge clk);
       tx_valid <= '0;
     end
     core_reset(5);
     @(posedge clk);
-    access(1'b0, A_STATUS);
+    access (1'b0, A_STATUS);
     @(posedge clk);
-    access(1'b0, A_DROPS);
+    access (1'b0, A_DROPS);
     @(posedge clk);
-    access(1'b0, A_TIME);
+    access (1'b0, A_TIME);
     drain();
   endtask
 
@@ -977,45 +1067,40 @@ module tb_agr_tsq #(
   task automatic test_overrun();
     phase = "mailbox overrun";
     for (int port = 0; port < NUM_PORTS; port++) begin
-      offer(port, 1'b0);
-      offer(port, 1'b0);
-      repeat (pick(1, 3)) @(posedge rx_clk[port]);
-      offer(port, 1'b0);
+      rx_offer(port, 1'b0);
+      rx_offer(port, 1'b0);
+      rx_idle(port, pick(1, 3));
+      rx_offer(port, 1'b0);
+      rx_wait();
       idle(MAILBOX_BUSY);
     end
     drain();
   endtask
 
   // random traffic: every source, reads, steps and the odd holding drop
-  int active_traffic;
-
-  task automatic ingress_traffic(input int port, input int cycles, input int spacing);
-    for (int index = 0; index < cycles; index++) begin
-      @(posedge rx_clk[port]);
-      if (pick(0, spacing) == 0) begin
-        offer(port, pick(0, 7) == 0);
-        repeat (LINE_SPACING) @(posedge rx_clk[port]);
-      end
-    end
-    active_traffic--;
-  endtask
-
   task automatic test_random(input int cycles);
     int spacing;
-    phase = "random traffic";
+    phase   = "random traffic";
     spacing = 2 * SOURCES;
-    active_traffic = NUM_PORTS;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      automatic int each = port;
-      fork
-        ingress_traffic(each, cycles, spacing);
-      join_none
+      int played;
+      played = 0;
+      while (played < cycles) begin
+        if (pick(0, spacing) == 0) begin
+          rx_offer(port, pick(0, 7) == 0);
+          rx_idle(port, LINE_SPACING);
+          played += LINE_SPACING + 1;
+        end else begin
+          rx_idle(port, 1);
+          played++;
+        end
+      end
     end
-    for (int index = 0; index < cycles || active_traffic != 0; index++) begin
+    for (int index = 0; index < cycles || rx_busy(); index++) begin
       logic [NUM_PORTS-1:0] ports;
       logic [EVENT_INPUTS-1:0] inputs;
       @(posedge clk);
-      ports = '0;
+      ports  = '0;
       inputs = '0;
       if (index < cycles) begin
         for (int port = 0; port < NUM_PORTS; port++) ports[port] = pick(0, spacing) == 0;
@@ -1025,12 +1110,14 @@ module tb_agr_tsq #(
       end
       egress_pulse(ports, pick(0, 7) == 0);
       event_pulse(inputs, pick(0, 7) == 0);
-      case (pick(0, 11))
-        0, 1, 2: access(1'b0, A_TAG);
-        3: access(1'b0, A_TIME);
-        4: access(1'b0, A_STATUS);
-        5: access(1'b0, A_DROPS);
-        6: access(1'b1, 12'h180 + 12'(4 * pick(0, 3)) + 12'(pick(0, 3)));
+      case (pick(
+          0, 11
+      ))
+        0, 1, 2: access (1'b0, A_TAG);
+        3: access (1'b0, A_TIME);
+        4: access (1'b0, A_STATUS);
+        5: access (1'b0, A_DROPS);
+        6: access (1'b1, 12'h180 + 12'(4 * pick(0, 3)) + 12'(pick(0, 3)));
         default: reg_req <= '0;
       endcase
       if (pick(0, 2000) == 0) begin
@@ -1047,8 +1134,8 @@ module tb_agr_tsq #(
   // ==========================================================================
   always @(posedge clk) begin : time_drive
     time_advance();
-    tod <= '{sec: time_sec, nsec: time_nsec, frac: time_frac};
-    res <= time_res[79:16];
+    tod   <= '{sec: time_sec, nsec: time_nsec, frac: time_frac};
+    res   <= time_res[79:16];
     epoch <= time_epoch;
   end
 
@@ -1079,12 +1166,11 @@ module tb_agr_tsq #(
     n_borrow = 0;
     n_carry = 0;
     step_request = 1'b0;
-    residence_set = 1'b0;
     core_window_end = 0;
     foreach (pops_by_source[index]) pops_by_source[index] = 0;
     foreach (overruns[port]) overruns[port] = 0;
     foreach (drop_pulses[port]) drop_pulses[port] = 0;
-    foreach (rx_since_reset[port]) rx_since_reset[port] = 0;
+    foreach (rx_high_edges[port]) rx_high_edges[port] = 0;
     model_reset();
 
     time_sec = {next_random(), next_random()};
@@ -1110,6 +1196,7 @@ module tb_agr_tsq #(
     ev_epoch = '0;
     foreach (rx_ppm[port]) rx_ppm[port] = real'(pick(-100, 100));
 
+    for (int port = 0; port < NUM_PORTS; port++) rx_reset(port, 6);
     fork
       core_clock_run();
     join_none
@@ -1123,7 +1210,6 @@ module tb_agr_tsq #(
 
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
-    rx_rst_n <= '1;
     idle(16);
 
     test_reset_values();
@@ -1143,8 +1229,12 @@ module tb_agr_tsq #(
     resolve_offers();
     foreach (drop_pulses[port]) begin
       if (drop_pulses[port] != overruns[port]) begin
-        fail($sformatf("mailbox %0d: %0d drop pulses, %0d entries dropped", port, drop_pulses[port],
-                       overruns[port]));
+        fail($sformatf(
+             "mailbox %0d: %0d drop pulses, %0d entries dropped",
+             port,
+             drop_pulses[port],
+             overruns[port]
+             ));
       end
     end
     foreach (pops_by_source[index]) begin
@@ -1155,18 +1245,21 @@ module tb_agr_tsq #(
     if (n_full_drops == 0) fail("no entry refused by a full queue");
     if (n_holding_drops == 0) fail("no entry dropped at a holding register");
     if (n_overruns == 0) fail("no mailbox overrun");
-    if (n_read_at_write == 0 || n_full_read_at_write == 0) fail("no read in a write cycle, empty and full");
+    if (n_read_at_write == 0 || n_full_read_at_write == 0)
+      fail("no read in a write cycle, empty and full");
     if (n_refused_offers == 0) fail("no offer in a receive reset window");
     if (n_borrow == 0 || n_carry == 0) fail("no ingress time borrowed or carried a second");
     $display("tb_agr_tsq: NUM_PORTS %0d, TSQ_DEPTH %0d, mailbox latency %0d", NUM_PORTS, TSQ_DEPTH,
              mailbox_latency);
-    $display("tb_agr_tsq: %0d pushes, %0d pops, %0d offers, %0d refused when full, %0d at holding registers, %0d mailbox overruns",
-             n_pushes, n_pops, n_offers, n_full_drops, n_holding_drops, n_overruns);
-    $display("tb_agr_tsq: %0d empty reads, %0d reads in a write cycle (%0d full), STEP %0d set %0d clear, %0d borrows, %0d carries",
-             n_empty_reads, n_read_at_write, n_full_read_at_write, n_step_set, n_step_clear, n_borrow,
-             n_carry);
-    $display("tb_agr_tsq: around resets %0d entries kept, %0d lost, %0d offers refused", n_reset_kept,
-             n_reset_lost, n_refused_offers);
+    $display(
+        "tb_agr_tsq: %0d pushes, %0d pops, %0d offers, %0d refused when full, %0d at holding registers, %0d mailbox overruns",
+        n_pushes, n_pops, n_offers, n_full_drops, n_holding_drops, n_overruns);
+    $display(
+        "tb_agr_tsq: %0d empty reads, %0d reads in a write cycle (%0d full), STEP %0d set %0d clear, %0d borrows, %0d carries",
+        n_empty_reads, n_read_at_write, n_full_read_at_write, n_step_set, n_step_clear, n_borrow,
+        n_carry);
+    $display("tb_agr_tsq: around resets %0d entries kept, %0d lost, %0d offers refused",
+             n_reset_kept, n_reset_lost, n_refused_offers);
     if (errors != 0) $fatal(1, "tb_agr_tsq: %0d errors", errors);
     $display("TEST PASSED tb_agr_tsq");
     $finish;
