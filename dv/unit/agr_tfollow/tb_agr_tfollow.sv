@@ -36,7 +36,7 @@ module tb_agr_tfollow;
   localparam longint RECOVER_TIME = 100 * TICKS_PER_US;
   localparam int SYNC_GRACE = 5;
   localparam int LOSS_WINDOW = 256;
-  localparam int WATCH_SYNC = 6;
+  localparam int WATCH_SYNC = 5;
   localparam int HOLD_SLACK = 8;
 
   // receive clock disturbances
@@ -287,6 +287,8 @@ module tb_agr_tfollow;
     if (rx_reset_edge) begin
       if (follow_locked !== 1'b0) fail("follower locked in receive reset");
       if (follow_snap_req !== 1'b0) fail("snapshot request in receive reset");
+      if (heartbeat !== 1'b0) fail("heartbeat set in receive reset");
+      if (follow_time !== '0) fail("follower time not cleared in receive reset");
       heartbeat_time = $time;
     end
 
