@@ -7,11 +7,15 @@ module agr_fcs
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  gmii_word_t       i_old,
-    input  gmii_word_t       i_next,
-    input  gmii_word_t       i_edit,
-    input  logic       [7:0] i_edit_mask,
-    // only the data lanes of R6 are read
+    // the terminate lanes 0..3 of R4 only
     /* verilator lint_off UNUSEDSIGNAL */
+    input  gmii_word_t       i_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  gmii_word_t       i_edit,
+    // the edited lanes are read by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [7:0] i_edit_mask,
+    // only the data lanes 2..7 of R6 are read
     input  gmii_word_t       i_last,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             i_sof,
@@ -30,26 +34,25 @@ module agr_fcs
   typedef logic [CRC_W-1:0] crc_t;
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [$clog2(LANES)-1:0] lane_t;
-  typedef crc_t [CRC_W-1:0] rows32_t;
-  typedef logic [CRC_W-1:0][DATA_W-1:0] rows64_t;
+  typedef crc_t [CRC_W-1:0] rows_t;
 
-  // zero-byte advance, backwards for a negative count
+  // Lanes 0 and 1 always carry their new byte into this unit. The lanes above
+  // may take it behind the unit, on the way to R6 (the L2 correction sum).
+  localparam lanes_t LATE_LANES = 8'b1111_1100;
+
+  // zero-byte advance
   function automatic crc_t crc_shift(crc_t state, int count);
     crc_t value;
     value = state;
     for (int step = 0; step < BYTE_W * count; step++) begin
       value = value[0] ? (value >> 1) ^ CRC_POLY : value >> 1;
     end
-    for (int step = 0; step < -BYTE_W * count; step++) begin
-      value = value[CRC_W-1] ? ((value ^ CRC_POLY) << 1) | crc_t'(1) : value << 1;
-    end
     return value;
   endfunction
 
-  // advance matrix rows
-  function automatic rows32_t advance_rows(int count);
-    rows32_t rows;
-    crc_t    column;
+  function automatic rows_t advance_rows(int count);
+    rows_t rows;
+    crc_t  column;
     rows = '0;
     for (int in_bit = 0; in_bit < CRC_W; in_bit++) begin
       column = crc_shift(crc_t'(1) << in_bit, count);
@@ -58,31 +61,9 @@ module agr_fcs
     return rows;
   endfunction
 
-  // data word matrix rows, lane 0 first
-  function automatic rows64_t word_rows(int extra);
-    rows64_t rows;
-    crc_t    column;
-    rows = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int bit_index = 0; bit_index < BYTE_W; bit_index++) begin
-        column = crc_shift(crc_t'(1) << bit_index, LANES - lane + extra);
-        for (int out_bit = 0; out_bit < CRC_W; out_bit++) begin
-          rows[out_bit][BYTE_W*lane+bit_index] = column[out_bit];
-        end
-      end
-    end
-    return rows;
-  endfunction
-
-  function automatic crc_t apply32(rows32_t rows, crc_t vector);
+  function automatic crc_t advance(rows_t rows, crc_t state);
     crc_t result;
-    for (int out_bit = 0; out_bit < CRC_W; out_bit++) result[out_bit] = ^(rows[out_bit] & vector);
-    return result;
-  endfunction
-
-  function automatic crc_t apply64(rows64_t rows, logic [DATA_W-1:0] vector);
-    crc_t result;
-    for (int out_bit = 0; out_bit < CRC_W; out_bit++) result[out_bit] = ^(rows[out_bit] & vector);
+    for (int out_bit = 0; out_bit < CRC_W; out_bit++) result[out_bit] = ^(rows[out_bit] & state);
     return result;
   endfunction
 
@@ -92,20 +73,16 @@ module agr_fcs
     return bits;
   endfunction
 
-  localparam rows32_t ADVANCE_WORD = advance_rows(LANES);
-  localparam rows32_t ADVANCE_1 = advance_rows(1);
-  localparam rows32_t ADVANCE_2 = advance_rows(2);
-  localparam rows32_t ADVANCE_3 = advance_rows(3);
-  localparam rows32_t ADVANCE_4 = advance_rows(4);
-  localparam rows64_t NEW_WORD = word_rows(0);
-  localparam rows64_t OLD_WORD = word_rows(-LANES);
+  localparam rows_t ADVANCE_1 = advance_rows(1);
+  localparam rows_t ADVANCE_2 = advance_rows(2);
+  localparam rows_t ADVANCE_4 = advance_rows(4);
 
   // ==========================================================================
   // Frame end
   // ==========================================================================
   lanes_t term_old;
   lanes_t term_next;
-  lanes_t lanes_before;
+  lanes_t term_first;
   logic [1:0] term_lane;
   lane_t head_bytes;
   logic fold_high;
@@ -118,6 +95,7 @@ module agr_fcs
   logic tail_nxt;
   logic tail_error_r;
   logic tail_error_nxt;
+  logic sof_r;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -135,78 +113,86 @@ module agr_fcs
   always_comb begin
     term_lane = '0;
     for (int lane = FCS_BYTES - 1; lane >= 0; lane--) begin
-      if (fold_high ? term_old[FCS_BYTES+lane] : term_next[lane]) term_lane = 2'(lane);
+      if (tail_r ? term_old[lane] : fold_high ? term_old[FCS_BYTES+lane] : term_next[lane]) begin
+        term_lane = 2'(lane);
+      end
     end
   end
 
-  // data bytes ahead of the FCS
+  // data bytes ahead of the FCS, modulo four in the tail word
   assign head_bytes   = {fold_low, term_lane};
-  assign lanes_before = lanes_t'((9'd1 << head_bytes) - 9'd1);
   assign tail_pending = fold_low && head_bytes != lane_t'(FCS_BYTES);
+  assign term_first   = term_old & (~term_old + lanes_t'(1));
+
+  // ==========================================================================
+  // Edit pattern
+  // ==========================================================================
+  // Outside the FCS word the late lanes enter with their old bytes, and R6
+  // brings their new bytes a cycle later. Unedited late lanes cancel, so no
+  // mask is needed. The FCS word takes every new byte here, since only
+  // register bytes share a word with the FCS.
+  logic [DATA_W-1:0] taken_bits;
+  logic [DATA_W-1:0] pattern;
+  logic [DATA_W-1:0] late_bits;
+  crc_t              late_low;
+  crc_t              late_high;
+
+  assign taken_bits = lane_bits(fold ? '1 : ~LATE_LANES);
+  assign pattern    = i_old.data ^ (i_edit.data & taken_bits);
+  assign late_bits  = i_last.data & lane_bits(LATE_LANES);
+  assign late_low   = late_bits[CRC_W-1:0];
+  assign late_high  = late_bits[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // Accumulator
   // ==========================================================================
-  logic   [DATA_W-1:0] edit_bits;
-  logic   [DATA_W-1:0] pattern;
-  logic   [DATA_W-1:0] last_new;
-  lanes_t              mask_r;
-  lanes_t              mask_nxt;
-  crc_t                crc_r;
-  crc_t                crc_nxt;
-  crc_t                advanced;
+  // The register holds the state through the last word one four-byte advance
+  // short, without the new late bytes of that word. A start clears it.
+  crc_t crc_r;
+  crc_t crc_nxt;
+  crc_t state;
+  crc_t head;
+  crc_t body;
 
-  assign edit_bits = lane_bits(i_edit_mask);
-  assign pattern   = (i_old.data ^ i_edit.data) & edit_bits;
-  assign mask_nxt  = i_edit_mask & {LANES{!i_sof}};
-  assign last_new  = i_last.data & lane_bits(mask_r);
-
-  // The register holds old bytes of the last word one advance short, so that their new bytes can
-  // join a cycle later from R6. No adder output of the edit then feeds a matrix.
-  assign advanced  = apply32(ADVANCE_WORD, crc_r) ^ apply64(NEW_WORD, last_new);
+  assign state = sof_r ? '0 : crc_r ^ advance(ADVANCE_4, late_low) ^ late_high;
+  assign head  = advance(ADVANCE_4, state) ^ pattern[CRC_W-1:0];
+  assign body  = advance(ADVANCE_4, head) ^ pattern[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // FCS fold
   // ==========================================================================
-  logic   [DATA_W-1:0] fold_pattern;
-  crc_t                head;
-  crc_t                body;
+  // The delta is advanced over the data bytes of the FCS word and rotated so
+  // that its byte n lies in lane n plus the head bytes, modulo four. The FCS
+  // lanes of this word take it in place, and the tail word does the same from
+  // the body kept in the register.
+  crc_t                folded;
+  crc_t                advanced;
   crc_t                delta;
-  crc_t                tail_delta;
-  logic   [DATA_W-1:0] fold_bits;
+  crc_t                rotated;
+  lanes_t              flip_lanes;
   logic   [DATA_W-1:0] flip_bits;
   lanes_t              error_lanes;
-  lanes_t              term_first;
-
-  // The FCS word folds its own new bytes as they arrive, because only originTimestamp or trailer
-  // bytes from registers can share a word with the FCS. Up to four bytes are taken into the state
-  // before one advance.
-  assign fold_pattern = pattern & lane_bits(lanes_before);
-  assign head = advanced ^ fold_pattern[CRC_W-1:0];
-  assign body = head_bytes[2] ? apply32(ADVANCE_4, head) ^ fold_pattern[DATA_W-1:CRC_W] : head;
 
   always_comb begin
-    unique case (head_bytes[1:0])
-      2'd1:    delta = apply32(ADVANCE_1, body);
-      2'd2:    delta = apply32(ADVANCE_2, body);
-      2'd3:    delta = apply32(ADVANCE_3, body);
-      default: delta = body;
-    endcase
+    if (tail_r) folded = crc_r;
+    else if (head_bytes[2]) folded = body;
+    else folded = head;
   end
 
-  // split FCS tail
-  assign fold_bits  = DATA_W'({{CRC_W{1'b0}}, delta} << (BYTE_W * head_bytes));
-  assign tail_delta = delta >> (BYTE_W * (FCS_BYTES - int'(head_bytes[1:0])));
+  assign advanced = head_bytes[1] ? advance(ADVANCE_2, folded) : folded;
+  assign delta    = head_bytes[0] ? advance(ADVANCE_1, advanced) : advanced;
+  assign rotated  = crc_t'({delta, delta} << (BYTE_W * head_bytes[1:0]) >> CRC_W);
 
   always_comb begin
-    flip_bits = '0;
-    if (fold) flip_bits = fold_bits;
-    else if (tail_r) flip_bits = DATA_W'(crc_r);
+    flip_lanes = '0;
+    if (fold) flip_lanes = lanes_t'({FCS_BYTES{1'b1}}) << head_bytes;
+    else if (tail_r) flip_lanes = term_first - lanes_t'(1);
+    flip_lanes = flip_lanes & ~i_edit.ctrl;
   end
+
+  assign flip_bits = {rotated, rotated} & lane_bits(flip_lanes);
 
   // error character on the last FCS byte
-  assign term_first = term_old & (~term_old + lanes_t'(1));
-
   always_comb begin
     error_lanes = '0;
     if (fold && !tail_pending && i_force_error) error_lanes[head_bytes+lane_t'(3)] = 1'b1;
@@ -215,7 +201,7 @@ module agr_fcs
 
   always_comb begin
     o_word.ctrl = i_edit.ctrl | error_lanes;
-    o_word.data = i_edit.data ^ (flip_bits & ~lane_bits(i_edit.ctrl));
+    o_word.data = i_edit.data ^ flip_bits;
     for (int lane = 0; lane < LANES; lane++) begin
       if (error_lanes[lane]) o_word.data[BYTE_W*lane+:BYTE_W] = CH_ERROR;
     end
@@ -224,12 +210,7 @@ module agr_fcs
   // ==========================================================================
   // Registers
   // ==========================================================================
-  // cleared at a start, FCS tail after the fold
-  always_comb begin
-    if (i_sof) crc_nxt = '0;
-    else if (fold) crc_nxt = tail_delta;
-    else crc_nxt = advanced ^ apply64(OLD_WORD, i_old.data & edit_bits);
-  end
+  assign crc_nxt = body;
 
   assign open_nxt = i_sof || (open_r && !fold && term_old == '0);
   assign tail_nxt = tail_pending;
@@ -240,16 +221,17 @@ module agr_fcs
       open_r       <= 1'b0;
       tail_r       <= 1'b0;
       tail_error_r <= 1'b0;
+      sof_r        <= 1'b0;
     end else begin
       open_r       <= open_nxt;
       tail_r       <= tail_nxt;
       tail_error_r <= tail_error_nxt;
+      sof_r        <= i_sof;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    crc_r  <= crc_nxt;
-    mask_r <= mask_nxt;
+    crc_r <= crc_nxt;
   end
 
   // ==========================================================================
@@ -260,18 +242,24 @@ module agr_fcs
   endclocking
   default disable iff (!i_rst_n);
 
+  logic [DATA_W-1:0] edit_bits;
+  lanes_t            lanes_before;
+
+  assign edit_bits    = lane_bits(i_edit_mask);
+  assign lanes_before = lanes_t'((9'd1 << head_bytes) - 9'd1);
+
   // edits on data lanes only
   assert property ((i_edit_mask & i_edit.ctrl) == '0);
   assert property (i_edit.ctrl == i_old.ctrl);
   assert property (((i_edit.data ^ i_old.data) & ~edit_bits) == '0);
 
-  // R6 holds the word built here, except on edited lanes
+  // R6 holds the word built here, except on edited late lanes
   assert property ($past(
       i_rst_n
   ) |-> ((i_last.data ^ $past(
       o_word.data
   )) & ~lane_bits(
-      mask_r
+      $past(i_edit_mask) & LATE_LANES
   )) == '0);
 
   // An edited lane may take its new byte behind this unit, on its way to R6.
