@@ -35,8 +35,11 @@ module agr_csum
   localparam int ORIGIN_WORDS = ORIGIN_W / WORD_W;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int POS_W = WIDX_W + 1;
-  localparam int OLD_TERMS = 6;
-  localparam int NEW_TERMS = 10;
+  localparam int TERMS = 10;
+  localparam int TERM_CSUM = 4;
+  localparam int TERM_EXTRA = 5;
+  localparam int TERM_TRAILER = 6;
+  localparam int TERM_SUM = 9;
 
   // The old words are summed when the last byte of their field is in R1, and
   // the IPv6 trailer is computed when its first byte is in R4.
@@ -124,6 +127,10 @@ module agr_csum
   slot_t head_slot;
   slot_t origin_slot;
   slot_t key_slot;
+  logic  ahead;
+  logic  field_at_r;
+  logic  origin_at_r;
+  logic  trailer_at_r;
   logic  field_step;
   logic  origin_step;
   logic  trailer_step;
@@ -131,9 +138,20 @@ module agr_csum
   logic  new_step_r;
   logic  write_r;
   logic  split_r;
+  word_t sum_r;
+  word_t sum_nxt;
 
-  assign is_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
-  assign is_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+  // The class is kept a cycle too, for the same reason.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      is_ipv4 <= 1'b0;
+      is_ipv6 <= 1'b0;
+    end else begin
+      is_ipv4 <= i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
+      is_ipv6 <= i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+    end
+  end
+
   assign active = (is_ipv4 || is_ipv6) && (corr_en_r || flags_clr_r || origin_en_r);
   assign leaving = active && i_out_data && !i_out_sof;
 
@@ -148,12 +166,29 @@ module agr_csum
   assign head_slot = i_desc.ptp_off[2:1] - slot_t'(1);
   assign origin_slot = i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2);
 
+  // The word positions are compared on the data word ahead of each step and
+  // kept, since the descriptor comes through the hand-off select of the
+  // editor, too late to steer the terms of the sum in the same cycle. The
+  // word index then counts up by one into the step.
+  assign ahead = i_out_data && !i_out_sof;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      field_at_r   <= 1'b0;
+      origin_at_r  <= 1'b0;
+      trailer_at_r <= 1'b0;
+    end else begin
+      field_at_r   <= ahead && line_first_widx + pos_t'(1) == corr_last_widx;
+      origin_at_r  <= ahead && line_first_widx + pos_t'(1) == origin_last_widx;
+      trailer_at_r <= ahead && {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD + 1) == trailer_widx;
+    end
+  end
+
   // IPv4 takes the checksum, flags and correctionField in one step. IPv6 takes
   // the flags and correctionField, then originTimestamp, then the trailer.
-  assign field_step = leaving && line_first_widx == corr_last_widx;
-  assign origin_step = leaving && is_ipv6 && line_first_widx == origin_last_widx;
-  assign trailer_step = leaving && is_ipv6 &&
-      {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD) == trailer_widx;
+  assign field_step = leaving && field_at_r;
+  assign origin_step = leaving && is_ipv6 && origin_at_r;
+  assign trailer_step = leaving && is_ipv6 && trailer_at_r;
   assign trailer_split = &i_desc.csum_off[2:0];
   assign key_slot = origin_step ? origin_slot : head_slot;
 
@@ -162,20 +197,11 @@ module agr_csum
   // ==========================================================================
   // Both fields lie in R2 and R1 at their step, the slots above the key in R2
   // and the rest in R1. originTimestamp also takes the key slot of R2.
-  word_t                 old_csum;
-  logic                  old_two_step;
-  word_t [    SLOTS-1:0] old_line;
-  word_t                 old_extra;
-  word_t                 flags_term;
-  logic                  line_en;
-  word_t [OLD_TERMS-1:0] old_terms;
-  pair_t                 old_level1_a;
-  pair_t                 old_level1_b;
-  pair_t                 old_level2;
-  pair_t                 old_level3;
-  word_t                 old_sum;
-  word_t                 sum_r;
-  word_t                 sum_nxt;
+  word_t              old_csum;
+  logic               old_two_step;
+  word_t [SLOTS-1:0]  old_line;
+  word_t              old_extra;
+  word_t              flags_term;
 
   always_comb begin
     old_csum     = slot_word(i_line[LINE_CSUM].data, 0);
@@ -204,64 +230,6 @@ module agr_csum
     end
   end
 
-  always_comb begin
-    line_en = origin_step ? origin_en_r : corr_en_r;
-    if (is_ipv4) old_terms[0] = ~old_csum;
-    else old_terms[0] = origin_step ? sum_r : '0;
-    for (int index = 0; index < SLOTS; index++) begin
-      old_terms[index+1] = line_en ? ~old_line[index] : '0;
-    end
-    if (origin_step) old_terms[OLD_TERMS-1] = origin_en_r ? ~old_extra : '0;
-    else old_terms[OLD_TERMS-1] = flags_term;
-  end
-
-  assign old_level1_a = ones_csa(old_terms[0], old_terms[1], old_terms[2]);
-  assign old_level1_b = ones_csa(old_terms[3], old_terms[4], old_terms[OLD_TERMS-1]);
-  assign old_level2 = ones_csa(old_level1_a.sum, old_level1_a.carry, old_level1_b.sum);
-  assign old_level3 = ones_csa(old_level2.sum, old_level2.carry, old_level1_b.carry);
-  assign old_sum = ones_add(old_level3.sum, old_level3.carry);
-
-  // ==========================================================================
-  // New words
-  // ==========================================================================
-  logic  [ ORIGIN_W-1:0] origin_bits;
-  word_t [NEW_TERMS-1:0] new_terms;
-  pair_t                 new_level1_a;
-  pair_t                 new_level1_b;
-  pair_t                 new_level1_c;
-  pair_t                 new_level2_a;
-  pair_t                 new_level2_b;
-  pair_t                 new_level3;
-  pair_t                 new_level4;
-  pair_t                 new_level5;
-  word_t                 new_sum;
-  word_t                 csum_new;
-
-  assign origin_bits = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
-
-  always_comb begin
-    for (int index = 0; index < CORR_WORDS; index++) begin
-      new_terms[index] = corr_en_r ? i_corr_new[WORD_W*index+:WORD_W] : '0;
-    end
-    for (int index = 0; index < ORIGIN_WORDS; index++) begin
-      new_terms[CORR_WORDS+index] = origin_en_r ? origin_bits[WORD_W*index+:WORD_W] : '0;
-    end
-    new_terms[NEW_TERMS-1] = sum_r;
-  end
-
-  assign new_level1_a = ones_csa(new_terms[0], new_terms[1], new_terms[2]);
-  assign new_level1_b = ones_csa(new_terms[3], new_terms[4], new_terms[5]);
-  assign new_level1_c = ones_csa(new_terms[6], new_terms[7], new_terms[8]);
-  assign new_level2_a = ones_csa(new_level1_a.sum, new_level1_a.carry, new_level1_b.sum);
-  assign new_level2_b = ones_csa(new_level1_b.carry, new_level1_c.sum, new_level1_c.carry);
-  assign new_level3 = ones_csa(new_level2_a.sum, new_level2_a.carry, new_level2_b.sum);
-  assign new_level4 = ones_csa(new_level3.sum, new_level3.carry, new_level2_b.carry);
-  assign new_level5 = ones_csa(new_level4.sum, new_level4.carry, new_terms[NEW_TERMS-1]);
-  assign new_sum = ones_add(new_level5.sum, new_level5.carry);
-
-  // a computed zero is sent as all ones
-  assign csum_new = &new_sum ? '1 : ~new_sum;
-
   // ==========================================================================
   // IPv6 trailer
   // ==========================================================================
@@ -272,7 +240,6 @@ module agr_csum
   word_t                     trailer_lanes;
   word_t                     trailer_old;
   word_t                     trailer_delta;
-  word_t                     trailer_new;
 
   // The trailer lane is taken from a copy made a cycle early. The descriptor
   // reaches this unit through the hand-off select of the editor, too late to
@@ -285,16 +252,73 @@ module agr_csum
   assign trailer_lanes = trailer_window[BYTE_W*trailer_lane_r+:WORD_W];
   assign trailer_old = {trailer_lanes[BYTE_W-1:0], trailer_lanes[WORD_W-1:BYTE_W]};
   assign trailer_delta = trailer_lane_r[0] ? {sum_r[BYTE_W-1:0], sum_r[WORD_W-1:BYTE_W]} : sum_r;
-  assign trailer_new = ~ones_add(~trailer_old, trailer_delta);
+
+  // ==========================================================================
+  // Shared sum
+  // ==========================================================================
+  // The steps come one a cycle, so all of them share one tree and one
+  // end-around add. The terms of the other steps are zero.
+  logic                  old_step;
+  logic                  line_take;
+  logic                  corr_take;
+  logic                  origin_take;
+  logic  [ ORIGIN_W-1:0] origin_bits;
+  word_t [    TERMS-1:0] terms;
+  pair_t                 level1_a;
+  pair_t                 level1_b;
+  pair_t                 level1_c;
+  pair_t                 level2_a;
+  pair_t                 level2_b;
+  pair_t                 level3;
+  pair_t                 level4;
+  pair_t                 level5;
+  word_t                 total;
+  word_t                 inverted;
+
+  assign old_step    = field_step || origin_step;
+  assign line_take   = origin_step ? origin_en_r : field_step && corr_en_r;
+  assign corr_take   = new_step_r && corr_en_r;
+  assign origin_take = new_step_r && origin_en_r;
+  assign origin_bits = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
+
+  always_comb begin
+    for (int index = 0; index < CORR_WORDS; index++) begin
+      terms[index] = (corr_take ? i_corr_new[WORD_W*index+:WORD_W] : '0) |
+          (line_take ? ~old_line[index] : '0);
+    end
+    for (int index = 0; index < ORIGIN_WORDS; index++) begin
+      terms[CORR_WORDS+index] = origin_take ? origin_bits[WORD_W*index+:WORD_W] : '0;
+    end
+    if (field_step && is_ipv4) terms[TERM_CSUM] = terms[TERM_CSUM] | ~old_csum;
+    if (field_step) terms[TERM_EXTRA] = terms[TERM_EXTRA] | flags_term;
+    if (origin_step && origin_en_r) terms[TERM_EXTRA] = terms[TERM_EXTRA] | ~old_extra;
+    if (trailer_step) terms[TERM_TRAILER] = terms[TERM_TRAILER] | ~trailer_old;
+    terms[TERM_SUM] = '0;
+    if (origin_step || new_step_r) terms[TERM_SUM] = sum_r;
+    if (trailer_step) terms[TERM_SUM] = trailer_delta;
+  end
+
+  assign level1_a = ones_csa(terms[0], terms[1], terms[2]);
+  assign level1_b = ones_csa(terms[3], terms[4], terms[5]);
+  assign level1_c = ones_csa(terms[6], terms[7], terms[8]);
+  assign level2_a = ones_csa(level1_a.sum, level1_a.carry, level1_b.sum);
+  assign level2_b = ones_csa(level1_b.carry, level1_c.sum, level1_c.carry);
+  assign level3 = ones_csa(level2_a.sum, level2_a.carry, level2_b.sum);
+  assign level4 = ones_csa(level3.sum, level3.carry, level2_b.carry);
+  assign level5 = ones_csa(level4.sum, level4.carry, terms[TERM_SUM]);
+  assign total = ones_add(level5.sum, level5.carry);
+  assign inverted = ~total;
 
   // ==========================================================================
   // Registers
   // ==========================================================================
+  // The IPv4 checksum is sent inverted, a computed zero as all ones. The
+  // trailer is sent inverted.
   always_comb begin
     sum_nxt = sum_r;
-    if (field_step || origin_step) sum_nxt = old_sum;
-    else if (new_step_r) sum_nxt = is_ipv6 ? new_sum : csum_new;
-    else if (trailer_step) sum_nxt = trailer_new;
+    if (old_step || (new_step_r && is_ipv6)) sum_nxt = total;
+    else if (new_step_r) sum_nxt = inverted == '0 ? '1 : inverted;
+    else if (trailer_step) sum_nxt = inverted;
   end
 
   // A scheduled write is dropped as soon as R5 leaves the frame data, so a
@@ -338,6 +362,24 @@ module agr_csum
   // the late enables match the current ones at every step
   assert property (field_step || origin_step || new_step_r || trailer_step |->
       corr_en_r == i_corr_en && flags_clr_r == i_flags_clr && origin_en_r == i_origin_en);
+
+  // The steps from the class and positions kept a cycle are the steps of
+  // the descriptor in this cycle.
+  logic desc_ipv4;
+  logic desc_ipv6;
+  logic desc_leaving;
+
+  assign desc_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
+  assign desc_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+  assign desc_leaving = (desc_ipv4 || desc_ipv6) && (corr_en_r || flags_clr_r || origin_en_r) &&
+      i_out_data && !i_out_sof;
+
+  assert property (field_step == (desc_leaving && line_first_widx == corr_last_widx));
+  assert property (origin_step == (desc_leaving && desc_ipv6 && line_first_widx == origin_last_widx));
+  assert property (trailer_step == (desc_leaving && desc_ipv6 &&
+      {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD) == trailer_widx));
+  assert property (field_step || origin_step || new_step_r || trailer_step |->
+      is_ipv4 == desc_ipv4 && is_ipv6 == desc_ipv6);
 
   // the early lane copy matches the descriptor at the trailer
   assert property (trailer_step |-> trailer_lane_r == i_desc.csum_off[2:0]);
