@@ -1,29 +1,34 @@
 # ============================================================================
-# M023.sby: checksum write_r reset value, path equivalence from reset
+# M023.sby: checksum write_r reset value, unbounded equivalence
 # ============================================================================
 
-# gold/ holds the product sources and gate/ the mutant copy, whose modules the
-# mutant runner renames with a gate_ prefix. Both copies are compared at every
-# port of agr_path for 12 cycles from the reset. A write is placed only on a
-# data word in R5, and none reaches R5 within six cycles of the reset, by which
-# time write_r has been reloaded from the stream in both copies. The proof is
-# bounded at that depth and does not show the general case.
+# The csum task proves the product checksum unit equal to the mutant copy at
+# both outputs for every input sequence in which the data flag is low in the
+# cycle after a reset cycle. The path tasks prove that agr_path gives its
+# checksum unit exactly such inputs, in both directions. The mutant changes
+# nothing else, so agr_path with the mutant is equal to the product at every
+# port. All tasks are unbounded.
 
 [tasks]
-egress
-ingress
+csum
+path_egress
+path_ingress
 
 [options]
-mode bmc
-depth 12
+mode prove
 
 [engines]
-smtbmc yices
+csum: abc pdr
+path_egress: smtbmc yices
+path_ingress: smtbmc yices
 
 [script]
-egress: read_slang -D SYNTHESIS --top agr_path_miter -G INGRESS=0 -G MAX_VLAN=2 gold/agr_pkg.sv gold/agr_gmii.sv gold/agr_parse.sv gold/agr_tscalc.sv gold/agr_csum.sv gold/agr_fcs.sv gold/agr_edit.sv gold/agr_path.sv gate/agr_gmii.sv gate/agr_parse.sv gate/agr_tscalc.sv gate/agr_csum.sv gate/agr_fcs.sv gate/agr_edit.sv gate/agr_path.sv agr_path_miter.sv
-ingress: read_slang -D SYNTHESIS --top agr_path_miter -G INGRESS=1 -G MAX_VLAN=2 gold/agr_pkg.sv gold/agr_gmii.sv gold/agr_parse.sv gold/agr_tscalc.sv gold/agr_csum.sv gold/agr_fcs.sv gold/agr_edit.sv gold/agr_path.sv gate/agr_gmii.sv gate/agr_parse.sv gate/agr_tscalc.sv gate/agr_csum.sv gate/agr_fcs.sv gate/agr_edit.sv gate/agr_path.sv agr_path_miter.sv
-prep -top agr_path_miter
+csum: read_slang -D SYNTHESIS --top M023_csum_miter gold/agr_pkg.sv gold/agr_csum.sv gate/agr_csum.sv M023_csum_miter.sv
+path_egress: read_slang -D SYNTHESIS --top M023_path_reset -G INGRESS=0 -G MAX_VLAN=2 gold/agr_pkg.sv gold/agr_gmii.sv gold/agr_parse.sv gold/agr_tscalc.sv gold/agr_csum.sv gold/agr_fcs.sv gold/agr_edit.sv gold/agr_path.sv M023_path_reset.sv
+path_ingress: read_slang -D SYNTHESIS --top M023_path_reset -G INGRESS=1 -G MAX_VLAN=2 gold/agr_pkg.sv gold/agr_gmii.sv gold/agr_parse.sv gold/agr_tscalc.sv gold/agr_csum.sv gold/agr_fcs.sv gold/agr_edit.sv gold/agr_path.sv M023_path_reset.sv
+csum: prep -top M023_csum_miter
+path_egress: prep -top M023_path_reset
+path_ingress: prep -top M023_path_reset
 flatten
 techmap
 opt -fast
@@ -39,11 +44,6 @@ gold/agr_csum.sv gold/agr_csum.sv
 gold/agr_fcs.sv gold/agr_fcs.sv
 gold/agr_edit.sv gold/agr_edit.sv
 gold/agr_path.sv gold/agr_path.sv
-gate/agr_gmii.sv gate/agr_gmii.sv
-gate/agr_parse.sv gate/agr_parse.sv
-gate/agr_tscalc.sv gate/agr_tscalc.sv
 gate/agr_csum.sv gate/agr_csum.sv
-gate/agr_fcs.sv gate/agr_fcs.sv
-gate/agr_edit.sv gate/agr_edit.sv
-gate/agr_path.sv gate/agr_path.sv
-agr_path_miter.sv
+M023_csum_miter.sv
+M023_path_reset.sv
