@@ -115,7 +115,6 @@ module agr_path_miter
       `AGR_TIE(u_csum.sum_r)
       `AGR_TIE(u_csum.trailer_lane_r)
       `AGR_TIE(u_fcs.crc_r)
-      `AGR_TIE(u_fcs.mask_r)
       `AGR_TIE(u_tscalc.op_a_r)
       `AGR_TIE(u_tscalc.hint_r)
     end
