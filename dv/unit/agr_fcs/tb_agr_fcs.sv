@@ -11,6 +11,7 @@ module tb_agr_fcs;
   localparam int PREAMBLE_BYTES = 7;
   localparam int MAX_REPORTS = 10;
   localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam int FIRST_DIRECT_LANE = 2;
 
   typedef byte unsigned bytes_t[$];
 
@@ -27,6 +28,8 @@ module tb_agr_fcs;
   logic       [7:0] edit_mask;
   logic             sof;
   logic             force_error;
+  logic       [7:0] direct_mask;
+  gmii_word_t       direct_word;
 
   agr_fcs dut (
       .i_clk        (clk),
@@ -44,10 +47,18 @@ module tb_agr_fcs;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // R6 of the path: the registered output word, idles in reset
+  // R6 of the path: the registered output word, idles in reset. A direct
+  // byte passes the unit unedited and takes its new value on the way to R6,
+  // as the L2 correction sum does in the path.
   always_ff @(posedge clk) begin
-    if (!rst_n) last_word <= GMII_IDLE;
-    else last_word <= out_word;
+    if (!rst_n) begin
+      last_word <= GMII_IDLE;
+    end else begin
+      last_word <= out_word;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (direct_mask[lane]) last_word.data[8*lane+:8] <= direct_word.data[8*lane+:8];
+      end
+    end
   end
 
   // ==========================================================================
@@ -77,6 +88,7 @@ module tb_agr_fcs;
   bit           stream_ctrl       [$];
   bit           stream_expect_ctrl[$];
   bit           stream_edit       [$];
+  bit           stream_direct     [$];
   int           frame_start_word  [$];
   bit           frame_force       [$];
   bit           frame_good        [$];
@@ -86,9 +98,12 @@ module tb_agr_fcs;
   int           fcs_word_edits    [8];
   int           forced_tails;
   int           bad_frames;
+  int           direct_bytes;
 
   function automatic void push_byte(bit ctrl, byte unsigned old_value, byte unsigned new_value,
-                                    bit edited, bit expect_ctrl, byte unsigned expect_value);
+                                    bit edited, bit expect_ctrl, byte unsigned expect_value,
+                                    bit direct = 1'b0);
+    stream_direct.push_back(direct);
     stream_ctrl.push_back(ctrl);
     stream_old.push_back(old_value);
     stream_new.push_back(new_value);
@@ -105,6 +120,10 @@ module tb_agr_fcs;
     bytes_t        frame_old;
     bytes_t        frame_new;
     bit            edited      [$];
+    bit            direct_wanted[$];
+    bit            direct;
+    int            fcs_word;
+    bit            direct_region;
     int            data_length;
     int            regions;
     int            first;
@@ -131,6 +150,7 @@ module tb_agr_fcs;
     for (int index = 0; index < data_length; index++) begin
       frame_old.push_back(8'(next_random()));
       edited.push_back(1'b0);
+      direct_wanted.push_back(1'b0);
     end
 
     // edit regions, often just ahead of the FCS
@@ -139,8 +159,10 @@ module tb_agr_fcs;
       if (pick(0, 2) == 0) first = data_length - pick(1, 12);
       else first = pick(0, data_length - 1);
       span = pick(1, 10);
+      direct_region = pick(0, 2) == 0;
       for (int index = first; index < first + span && index < data_length; index++) begin
         edited[index] = 1'b1;
+        direct_wanted[index] = direct_region;
       end
     end
     foreach (frame_old[index]) begin
@@ -163,9 +185,15 @@ module tb_agr_fcs;
     push_byte(1'b0, SFD, SFD, 1'b0, 1'b0, SFD);
 
     // data, then FCS with the error character in its last byte when forced
+    // Direct bytes lie in lanes 2 to 7 of a word that holds no FCS byte.
     head = (stream_ctrl.size() + data_length) % 8;
+    fcs_word = (stream_ctrl.size() + data_length) / 8;
     foreach (frame_old[index]) begin
-      push_byte(1'b0, frame_old[index], frame_new[index], edited[index], 1'b0, frame_new[index]);
+      direct = edited[index] && direct_wanted[index] &&
+          (stream_ctrl.size() % 8) >= FIRST_DIRECT_LANE && (stream_ctrl.size() / 8) < fcs_word;
+      direct_bytes += direct ? 1 : 0;
+      push_byte(1'b0, frame_old[index], frame_new[index], edited[index], 1'b0, frame_new[index],
+                direct);
       if (edited[index] && index >= data_length - head) fcs_word_edits[head]++;
     end
     for (int index = 0; index < FCS_BYTES; index++) begin
@@ -200,7 +228,8 @@ module tb_agr_fcs;
     gmii_word_t result;
     for (int lane = 0; lane < LANES; lane++) begin
       result.ctrl[lane] = stream_expect_ctrl[8*word+lane];
-      result.data[8*lane+:8] = stream_expect[8*word+lane];
+      result.data[8*lane+:8] = stream_direct[8*word+lane] ? stream_old[8*word+lane] :
+          stream_expect[8*word+lane];
     end
     return result;
   endfunction
@@ -263,6 +292,7 @@ module tb_agr_fcs;
     next_frame = 0;
     forced_tails = 0;
     bad_frames = 0;
+    direct_bytes = 0;
 
     // reference self-check
     if (crc32(
@@ -284,6 +314,8 @@ module tb_agr_fcs;
     edit_mask   = '0;
     sof         = 1'b0;
     force_error = 1'b0;
+    direct_mask = '0;
+    direct_word = GMII_IDLE;
     repeat (4) @(posedge clk);
 
     for (int word = 0; word < words; word++) begin
@@ -292,7 +324,12 @@ module tb_agr_fcs;
       old_word  = stream_word(word, 1'b0);
       next_word = stream_word(word + 1, 1'b0);
       edit_word = stream_word(word, 1'b1);
-      for (int lane = 0; lane < LANES; lane++) edit_mask[lane] = stream_edit[8*word+lane];
+      direct_word = edit_word;
+      for (int lane = 0; lane < LANES; lane++) begin
+        edit_mask[lane] = stream_edit[8*word+lane];
+        direct_mask[lane] = 8 * word + lane < stream_direct.size() && stream_direct[8*word+lane];
+        if (direct_mask[lane]) edit_word.data[8*lane+:8] = old_word.data[8*lane+:8];
+      end
       sof = (old_word.ctrl[0] && old_word.data[7:0] == CH_START) ||
           (old_word.ctrl[4] && old_word.data[39:32] == CH_START);
       while (next_frame < frame_start_word.size() && frame_start_word[next_frame] <= word) begin
@@ -301,9 +338,11 @@ module tb_agr_fcs;
       end
       #2;
       expected = expect_word(word);
+      // the output frames are read as they leave R6, direct bytes included
       for (int lane = 0; lane < LANES; lane++) begin
         out_ctrl.push_back(out_word.ctrl[lane]);
-        out_bytes.push_back(out_word.data[8*lane+:8]);
+        out_bytes.push_back(direct_mask[lane] ? direct_word.data[8*lane+:8] :
+                            out_word.data[8*lane+:8]);
       end
       if (out_word !== expected) begin
         if (errors < MAX_REPORTS) begin
@@ -330,6 +369,10 @@ module tb_agr_fcs;
         $error("no edit in an FCS word with %0d data bytes", head);
         errors++;
       end
+    end
+    if (direct_bytes == 0) begin
+      $error("no direct byte");
+      errors++;
     end
     if (forced_tails == 0 || bad_frames == 0) begin
       $error("no forced error on a split FCS or no frame with a bad FCS");
