@@ -243,10 +243,10 @@ module agr_fcs
   default disable iff (!i_rst_n);
 
   logic [DATA_W-1:0] edit_bits;
-  lanes_t            lanes_before;
+  lanes_t            data_lanes;
 
-  assign edit_bits    = lane_bits(i_edit_mask);
-  assign lanes_before = lanes_t'((9'd1 << head_bytes) - 9'd1);
+  assign edit_bits  = lane_bits(i_edit_mask);
+  assign data_lanes = ~(lanes_t'('1) << head_bytes);
 
   // edits on data lanes only
   assert property ((i_edit_mask & i_edit.ctrl) == '0);
@@ -273,7 +273,7 @@ module agr_fcs
   )) == '0);
 
   // FCS and tail never edited
-  assert property (fold |-> (i_edit_mask & ~lanes_before) == '0);
+  assert property (fold |-> (i_edit_mask & ~data_lanes) == '0);
   assert property (tail_r |-> i_edit_mask == '0);
 
   // tail terminate in lanes 1..3
