@@ -162,9 +162,12 @@ module agr_csum
   assign trailer_widx = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
   assign trailer_next_widx = trailer_widx + pos_t'(1);
 
-  // slots of the byte ahead of the PTP header and of originTimestamp
-  assign head_slot = i_desc.ptp_off[2:1] - slot_t'(1);
-  assign origin_slot = i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2);
+  // slots of the byte ahead of the PTP header and of originTimestamp, kept a
+  // cycle like the positions
+  always_ff @(posedge i_clk) begin
+    head_slot   <= i_desc.ptp_off[2:1] - slot_t'(1);
+    origin_slot <= i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2);
+  end
 
   // The word positions are compared on the data word ahead of each step and
   // kept, since the descriptor comes through the hand-off select of the
@@ -380,6 +383,9 @@ module agr_csum
       {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD) == trailer_widx));
   assert property (field_step || origin_step || new_step_r || trailer_step |->
       is_ipv4 == desc_ipv4 && is_ipv6 == desc_ipv6);
+  assert property (field_step || origin_step |->
+      head_slot == i_desc.ptp_off[2:1] - slot_t'(1) &&
+      origin_slot == i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2));
 
   // the early lane copy matches the descriptor at the trailer
   assert property (trailer_step |-> trailer_lane_r == i_desc.csum_off[2:0]);
