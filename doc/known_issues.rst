@@ -86,10 +86,23 @@ The targets and checks below have not been met or not yet run.
        at MAX_VLAN 0. The bytes outside the declared fields are proved only to depth 30 (about 23 words),
        only for frames that end with a terminate, and not at MAX_VLAN 1 or 2. The queue proof waits for
        the queue.
-   * - Mutants M023, M027 and M029 (reset values in agr_csum and agr_edit)
+   * - Mutants M027 and M029 (reset values in agr_edit)
      - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
        after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.
-       An unbounded proof did not finish.
-   * - Mutants M001 and M022
-     - Waived as equivalent by reasoning, with the reasons in dv/mutants/waivers.txt. No waiver is left for
+       An unbounded proof did not finish. M023 (a reset value in agr_csum) is proved equal to the product
+       without a bound.
+   * - Mutant M022
+     - Waived as equivalent by reasoning, with the reason in dv/mutants/waivers.txt. One waiver is left for
        later draws.
+   * - At most 1,100 cells for agr_fcs and 700 for agr_csum in one path (make synth-path)
+     - Missed. make synth-path reports 1,368 cells for agr_fcs and 879 for agr_csum. The FCS unit holds
+       three four-byte advances (one of them on two lanes), a two-byte and a one-byte advance, and the
+       output lanes. The checksum unit holds one shared carry-save tree and end-around add.
+   * - Paths into R6 through agr_edit and agr_fcs (make synth-path)
+     - By ideal clocks before repair they end up to 48 ps short of the clock, and the checksum sum has 45 ps
+       to spare, against an aim of 256 ps on every path. The FCS fold takes about 1.1 ns from the edited
+       word to R6, mostly the four-byte, two-byte and one-byte advances of the FCS word's own bytes.
+   * - Late lanes of the FCS unit
+     - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
+       from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
+       word without FCS bytes, which agr_fcs asserts in simulation.

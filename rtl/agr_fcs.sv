@@ -147,7 +147,8 @@ module agr_fcs
   // Accumulator
   // ==========================================================================
   // The register holds the state through the last word one four-byte advance
-  // short, without the new late bytes of that word. A start clears it.
+  // short, without the new late bytes of that word. It counts as zero in the
+  // cycle after a start word.
   crc_t crc_r;
   crc_t crc_nxt;
   crc_t state;
