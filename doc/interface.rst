@@ -1388,7 +1388,7 @@ on an empty queue returns zero with PSLVERR and pops nothing.
      - TSQ_DROPS
      - RO
      - 0x0
-     - Dropped entries
+     - Dropped entries, a 32-bit count that wraps
 
 .. list-table:: TSQ_STATUS fields
    :header-rows: 1
@@ -1466,20 +1466,6 @@ on an empty queue returns zero with PSLVERR and pops nothing.
      - RO
      - 0
      - Seconds bits 1:0
-
-.. list-table:: TSQ_DROPS fields
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Access
-     - Reset
-     - Description
-   * - 31:0
-     - COUNT
-     - RO
-     - 0
-     - Dropped entries, wraps
 
 The event registers are listed below.
 
