@@ -179,27 +179,27 @@ module agr_top
   assign epoch = {epoch_gray[1], ^epoch_gray};
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    gmii_word_t           tx_in;
-    gmii_word_t           tx_out;
-    gmii_word_t           rx_in;
-    gmii_word_t           rx_out;
-    path_settings_t       rx_settings;
-    logic                 rx_settings_valid;
-    path_events_t         rx_events;
+    gmii_word_t                   tx_in;
+    gmii_word_t                   tx_out;
+    gmii_word_t                   rx_in;
+    gmii_word_t                   rx_out;
+    path_settings_t               rx_settings;
+    logic                         rx_settings_valid;
+    path_events_t                 rx_events;
 
-    logic                 rx_ts_valid;
-    frame_desc_t          rx_ts_desc;
-    corr_t                rx_ts_corr;
-    epoch_t               rx_ts_epoch;
-    logic           [1:0] rx_epoch_gray;
-    epoch_t               rx_epoch;
+    logic                         rx_ts_valid;
+    frame_desc_t                  rx_ts_desc;
+    corr_t                        rx_ts_corr;
+    epoch_t                       rx_ts_epoch;
+    logic           [EPOCH_W-1:0] rx_epoch_gray;
+    epoch_t                       rx_epoch;
 
     // The egress time operand and the ingress time of day are not queued,
     // and the ingress path never flags an old originTimestamp.
     /* verilator lint_off UNUSEDSIGNAL */
-    corr_t                tx_ts_corr;
-    tod_ns_t              rx_ts_tod;
-    logic                 rx_origin_nonzero;
+    corr_t                        tx_ts_corr;
+    tod_ns_t                      rx_ts_tod;
+    logic                         rx_origin_nonzero;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign tx_in.data          = i_tx_mac_data[port];
