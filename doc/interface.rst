@@ -521,9 +521,9 @@ into the seconds modulo 2^48.
 Ingress operand
 ---------------
 
-F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress latency
-and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The ingress time
-is valid for the frame when the follower is locked in cycle s (section 7.3).
+F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress
+latency and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The
+ingress time is valid for the frame when the follower is locked in cycle s (section 7.3).
 
 The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clock edge at which the start word is
 captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
@@ -541,8 +541,8 @@ Design
 Each port has a time follower in its receive domain (agr_tfollow) and a watch in the core (agr_tfwatch). The
 follower keeps a 64-bit counter F in 2^-16 ns, with no bits below that unit, and drives it on o_time. F
 advances at every receive edge by an increment of nominally 2.56 ns (167,772 units), which a PI loop corrects.
-The ideal value of F during the receive cycle that ends at edge t is R_cont(t), so F leads the counter value at
-the start of that cycle by one increment.
+The ideal value of F during the receive cycle that ends at edge t is R_cont(t), so F leads the counter value
+at the start of that cycle by one increment.
 
 The phase error is measured against bits 29:18 of the residence counter (4 ns units). The core sends them in
 Gray code from a register, and each follower samples them through three synchronizer stages. The mean lag of
@@ -604,9 +604,9 @@ The hold, acknowledge and lock chains reset high, so that only a low level seen 
 Acquisition
 ~~~~~~~~~~~
 
-A follower leaves its receive reset, and the end of a core reset, in acquisition. It goes through the states
-below, in order. C is the binary value of the synchronized Gray code in the current receive cycle, and C·2^18
-the coarse time in 2^-16 ns.
+A follower is in acquisition after its receive reset and after a core reset. It goes through the states below,
+in order. C is the binary value of the synchronized Gray code in the current receive cycle, and C·2^18 the
+coarse time in 2^-16 ns.
 
 .. list-table::
    :header-rows: 1
@@ -634,10 +634,10 @@ the coarse time in 2^-16 ns.
      - WAIT on a slip or when the synchronized hold is high
 
 The age check refuses a snapshot that is older than 256 ns by the time it is used, and the wait near bit 29
-keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip is
-a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT, so
-it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested before
-the hold rose, so that snapshot is discarded too.
+keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip
+is a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT,
+so it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested
+before the hold rose, so that snapshot is discarded too.
 
 Loop
 ~~~~
@@ -702,21 +702,21 @@ Heartbeat, hold and lock status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 o_heartbeat is bit 25 of F, which changes every 512 ns of follower time. Because the increment stays between
-1.5 and 3.6 ns, it changes at least once every 342 receive cycles (876 ns). It is 0 while the receive domain is
-in reset.
+1.5 and 3.6 ns, it changes at least once every 342 receive cycles (876 ns). It is 0 while the receive domain
+is in reset.
 
 The watch counts core cycles in a timer that restarts in every cycle in which the synchronized heartbeat
-differs from its value in the previous cycle, or in which the port's acknowledge rises. An acknowledge can only
-rise for a follower whose clock runs. When 1,563 cycles in a row pass without a restart, o_hold rises at the
-next edge. o_hold falls at the edge after a cycle in which the port's acknowledge rises (high after a low
+differs from its value in the previous cycle, or in which the port's acknowledge rises. An acknowledge can
+only rise for a follower whose clock runs. When 1,563 cycles in a row pass without a restart, o_hold rises at
+the next edge. o_hold falls at the edge after a cycle in which the port's acknowledge rises (high after a low
 cycle), which agr_phc gives only to a request of that port. The watch passes the follower's request to agr_phc
 through its synchronizer. While the follower sees the hold, it is in acquisition and never locked.
 
 RX_LOCKED is the follower's synchronized lock level, registered, and reads 0 in every cycle in which o_hold is
-high. After the core reset, and after each hold, the synchronized lock level must have been seen low before
-RX_LOCKED can read 1 again, so that a lock level from before the reset or the clock stop is never trusted. The
-LOCK_LOST cause is set by a one-cycle pulse in the first cycle in which RX_LOCKED reads 0 after reading 1. The
-core reset clears RX_LOCKED without a pulse.
+high. After the core reset, the synchronized lock level must have been seen low before RX_LOCKED can read 1,
+and after a hold it must have been seen low in the last cycle of the hold or later. A lock level from before
+the reset or the clock stop is therefore never trusted. The LOCK_LOST cause is set by a one-cycle pulse in the
+first cycle in which RX_LOCKED reads 0 after reading 1. The core reset clears RX_LOCKED without a pulse.
 
 Settings
 ~~~~~~~~
@@ -725,8 +725,8 @@ The follower takes TF_GAIN, bits 15:4 of TF_LOCK_BOUND and TF_LOCK_COUNT through
 one more register. It uses the registered value only in a cycle in which that value equals the synchronized
 one. In any other cycle the proportional term is 0, and the integral term, the lock counter and o_locked keep
 their values. A write that completes at core edge E is therefore in use from the third or fourth receive edge
-after E on, and the loop and lock detector pause for at most two cycles before that. The register reset values are
-KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+after E on, and the loop and lock detector pause for at most two cycles before that. The register reset values
+are KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
 
 Resets and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -773,19 +773,19 @@ time is reported valid.
 Acquisition and accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the reset settings, a follower locks about 4,620 receive cycles (11.8 µs, about 4,620 core cycles) after the
-end of its receive reset or of the core reset. This is about ten cycles of handshake, one cycle of phase set,
-512 cycles of SETTLE and 4,097 cycles in bound. A wait near the wrap of bit 29 adds up to about 200 cycles
-(0.5 µs). The same time applies at every offset from −100 to +100 ppm, because the phase set leaves only the
-sampling error and the proportional loop removes it within SETTLE.
+At the reset settings, a follower locks about 4,620 receive cycles (11.8 µs, about 4,620 core cycles) after
+the end of its receive reset or of the core reset. This is about ten cycles of handshake, one cycle of phase
+set, 512 cycles of SETTLE and 4,097 cycles in bound. A wait near the wrap of bit 29 adds up to about 200
+cycles (0.5 µs). The same time applies at every offset from −100 to +100 ppm, because the phase set leaves
+only the sampling error and the proportional loop removes it within SETTLE.
 
-The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left by
-the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
+The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left
+by the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
 residence counter's 16 hidden bits have drifted against the 0.16 ns pattern (after seconds at the reset
 increment). These figures were measured by a simulation of agr_phc, agr_tfwatch and agr_tfollow alone, which
-is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm of
-10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and a
-mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
+is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm
+of 10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and
+a mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
 1.16 ns, depending on the phase.
 
 Settings and commit
