@@ -24,10 +24,11 @@ module agr_tfollow
   localparam int SYNC_STAGES = 2;
   localparam int GRAY_STAGES = 3;
 
-  // counter split: the low part takes the increment, the high part its carry
-  localparam int LOW_W = RES_GRAY_LSB + RES_GRAY_W;
-  localparam int HIGH_W = CORR_W - LOW_W;
+  // compared bits of the counter, and its split at the increment width
+  localparam int COARSE_W = RES_GRAY_LSB + RES_GRAY_W;
   localparam int INCR_W = 18;
+  localparam int LOW_W = INCR_W;
+  localparam int HIGH_W = CORR_W - LOW_W;
   localparam int ERR_W = 20;
   localparam int INTEG_W = 9;
   localparam int SHIFT_W = 5;
@@ -46,10 +47,10 @@ module agr_tfollow
   // cycles of synchronizer behind the compare, one cycle of lead of the
   // counter, 1.28 ns of core register phase and 1.92 ns of coarse
   // truncation (10.88 ns).
-  localparam logic [LOW_W-1:0] CROSSING_DELAY = 30'd713032;
+  localparam logic [COARSE_W-1:0] CROSSING_DELAY = 30'd713032;
 
   // value loaded by the phase set, one cycle later than the compare (13.44 ns)
-  localparam logic [LOW_W-1:0] ALIGN_LEAD = 30'd880804;
+  localparam logic [COARSE_W-1:0] ALIGN_LEAD = 30'd880804;
 
   // Smallest shifts: the proportional term stays within 1 ns, so the
   // increment stays above 1.5 ns, and the integral term within 2^9.
@@ -214,25 +215,25 @@ module agr_tfollow
   endfunction
 
   logic [RES_GRAY_W-1:0] coarse;
-  logic [     LOW_W-1:0] coarse_time;
-  logic [     LOW_W-1:0] err_full;
+  logic [  COARSE_W-1:0] coarse_time;
+  logic [  COARSE_W-1:0] err_full;
   logic                  err_over;
-  logic [     LOW_W-1:0] align_time;
+  logic [  COARSE_W-1:0] align_time;
   logic                  near_wrap;
   logic                  age_ok;
 
   assign coarse      = from_gray(res_gray_sync);
   assign coarse_time = {coarse, {RES_GRAY_LSB{1'b0}}};
-  assign err_full    = coarse_time + CROSSING_DELAY - time_r[LOW_W-1:0];
+  assign err_full    = coarse_time + CROSSING_DELAY - time_r[COARSE_W-1:0];
 
   // saturation to +-8 ns, which also marks a slip
-  assign err_over    = (err_full[LOW_W-1:ERR_W-1] != '0) && (err_full[LOW_W-1:ERR_W-1] != '1);
+  assign err_over    = (err_full[COARSE_W-1:ERR_W-1] != '0) && (err_full[COARSE_W-1:ERR_W-1] != '1);
 
   always_comb begin
     err_nxt  = err_full[ERR_W-1:0];
     slip_nxt = err_over;
     if (err_over) begin
-      err_nxt = err_full[LOW_W-1] ? {1'b1, {(ERR_W - 1) {1'b0}}} : {1'b0, {(ERR_W - 1) {1'b1}}};
+      err_nxt = err_full[COARSE_W-1] ? {1'b1, {(ERR_W - 1) {1'b0}}} : {1'b0, {(ERR_W - 1) {1'b1}}};
     end
     if (!loop_run) begin
       err_nxt  = '0;
@@ -241,10 +242,10 @@ module agr_tfollow
   end
 
   // The phase set is taken only away from the wrap of bits 29:0, and only
-  // from a snapshot younger than 256 ns, so the high part needs no carry.
+  // from a snapshot younger than 256 ns, so bits 63:30 need no carry.
   assign align_time = coarse_time + ALIGN_LEAD;
-  assign near_wrap = (&time_r[LOW_W-1:AGE_LSB]) | (&coarse[RES_GRAY_W-1:AGE_LSB-RES_GRAY_LSB]);
-  assign age_ok = err_full[LOW_W-1:AGE_LSB] == '0;
+  assign near_wrap = (&time_r[COARSE_W-1:AGE_LSB]) | (&coarse[RES_GRAY_W-1:AGE_LSB-RES_GRAY_LSB]);
+  assign age_ok = err_full[COARSE_W-1:AGE_LSB] == '0;
 
   // ==========================================================================
   // Loop filter
@@ -413,7 +414,7 @@ module agr_tfollow
     if (load) begin
       time_nxt = i_snap;
     end else if (align) begin
-      time_nxt = {time_r[CORR_W-1:LOW_W], align_time};
+      time_nxt = {time_r[CORR_W-1:COARSE_W], align_time};
     end else begin
       time_nxt = {high_nxt[HIGH_W-1:0], low_sum[LOW_W-1:0]};
     end
@@ -512,7 +513,7 @@ module agr_tfollow
   a_incr_range :
   assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
   a_align_no_carry :
-  assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[LOW_W-1:0]);
+  assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
 `endif
 
 endmodule
