@@ -2,6 +2,7 @@
 rtl/agr_pkg.sv
 rtl/agr_sync.sv
 rtl/agr_sync_hs.sv
+rtl/agr_ram.sv
 rtl/agr_gmii.sv
 rtl/agr_parse.sv
 rtl/agr_tscalc.sv
@@ -10,8 +11,11 @@ rtl/agr_fcs.sv
 rtl/agr_edit.sv
 rtl/agr_path.sv
 rtl/agr_phc.sv
+rtl/agr_event.sv
 rtl/agr_regs.sv
 rtl/agr_rxcfg.sv
 rtl/agr_tfollow.sv
 rtl/agr_tfwatch.sv
+rtl/agr_tsq_mailbox.sv
+rtl/agr_tsq.sv
 rtl/agr_top.sv
