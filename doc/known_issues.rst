@@ -89,8 +89,8 @@ The targets and checks below have not been met or not yet run.
        been run, so the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
-       and the same for agr_tfwatch) reports 1,370 cells and 305 flip-flops for agr_tfollow and 84 cells
-       and 23 flip-flops for agr_tfwatch, 1,454 cells and 328 flip-flops a port. The counter (64), the
+       and the same for agr_tfwatch) reports 1,360 cells and 305 flip-flops for agr_tfollow and 84 cells
+       and 23 flip-flops for agr_tfwatch, 1,444 cells and 328 flip-flops a port. The counter (64), the
        coarse synchronizer (36) and the settings crossing with its stability check (114) alone pass the
        flip-flop figure.
    * - Time follower accuracy and lock time
