@@ -89,14 +89,20 @@ The targets and checks below have not been met or not yet run.
        been run, so the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
-       and the same for agr_tfwatch) reports 1,370 cells and 305 flip-flops for agr_tfollow and 84 cells
-       and 23 flip-flops for agr_tfwatch, 1,454 cells and 328 flip-flops a port. The counter (64), the
+       and the same for agr_tfwatch) reports 1,360 cells and 305 flip-flops for agr_tfollow and 84 cells
+       and 23 flip-flops for agr_tfwatch, 1,444 cells and 328 flip-flops a port. The counter (64), the
        coarse synchronizer (36) and the settings crossing with its stability check (114) alone pass the
        flip-flop figure.
    * - Time follower accuracy and lock time
      - The figures in the specification come from a simulation of agr_phc, agr_tfwatch and agr_tfollow
        alone, outside make test. No unit testbench of the follower exists yet, and no top-level test checks
        the ingress operand against its ideal.
+   * - Top-level tests line_rate (with the simulator and under plain Verilator), tsq_line_rate and
+       tsq_reset_rx0 to tsq_reset_rx3 fail
+     - The top-level checker still takes the ingress time as always invalid. The followers now lock about
+       12 µs after reset, so the ingress subtract and add frames that the tests send later are edited, and
+       queued where QUEUE is set, instead of leaving with the error character. Listed in
+       dv/known_failures.txt until the checker models the follower.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
