@@ -147,19 +147,3 @@ The targets and checks below have not been met or not yet run.
      - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
        from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
        word without FCS bytes, which agr_fcs asserts in simulation.
-
-Failing unit tests
-==================
-
-The unit tests below fail for the reason given and are listed in dv/known_failures.txt.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - tb_agr_tsq, tb_agr_tsq_p1d8 and tb_agr_tsq_p8d64, every seed and plain Verilator
-     - An ingress entry offered in the fourth receive cycle after a receive reset ends is taken and
-       queued. The specification refuses every entry in the first four cycles. Entries in cycles 1 to 3
-       are refused as specified, and every other check of the three benches passes.

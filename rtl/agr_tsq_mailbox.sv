@@ -23,6 +23,7 @@ module agr_tsq_mailbox
 );
 
   localparam int SYNC_STAGES = 2;
+  localparam int RUN_DELAY = 2;
   localparam int OPERAND_LSB = 8;
   localparam int OPERAND_W = 32;
 
@@ -37,19 +38,19 @@ module agr_tsq_mailbox
   // ==========================================================================
   // Receive side
   // ==========================================================================
-  logic  core_rst_n_sync;
-  logic  run;
-  logic  run_r;
-  logic  ready_r;
-  logic  hold_rst_n;
-  logic  ack_sync;
-  logic  busy;
-  logic  accept;
-  logic  lost;
-  logic  req_r;
-  logic  drop_r;
-  logic  ack_r;
-  held_t held_r;
+  logic                  core_rst_n_sync;
+  logic                  run;
+  logic  [RUN_DELAY-1:0] run_r;
+  logic                  ready_r;
+  logic                  hold_rst_n;
+  logic                  ack_sync;
+  logic                  busy;
+  logic                  accept;
+  logic                  lost;
+  logic                  req_r;
+  logic                  drop_r;
+  logic                  ack_r;
+  held_t                 held_r;
 
   agr_sync #(
       .WIDTH      (1),
@@ -81,13 +82,14 @@ module agr_tsq_mailbox
 
   // Ready falls in the first cycle of a reset and the toggles clear from the
   // second, so the core sees ready low no later than the toggles move. After
-  // a reset, ready rises only once the acknowledge synchronizer holds a real
-  // sample.
+  // a reset, ready rises in the fifth cycle, a cycle after the acknowledge
+  // synchronizer holds a real sample, so the core sees ready before any
+  // request.
   assign hold_rst_n = run | ready_r;
 
   always_ff @(posedge i_rx_clk) begin
-    run_r   <= run;
-    ready_r <= run & run_r;
+    run_r   <= {run_r[RUN_DELAY-2:0], run};
+    ready_r <= run & (&run_r);
   end
 
   always_ff @(posedge i_rx_clk) begin
