@@ -116,12 +116,15 @@ module agr_tsq_mailbox
   // ==========================================================================
   // Core side
   // ==========================================================================
-  logic ready_sync;
-  logic req_sync;
-  logic drop_sync;
-  logic seen_low_r;
-  logic online;
-  logic drop_seen_r;
+  logic  ready_sync;
+  logic  req_sync;
+  logic  drop_sync;
+  logic  seen_low_r;
+  logic  online;
+  logic  drop_seen_r;
+  logic  load;
+  logic  full_r;
+  held_t entry_r;
 
   // Resets high so that only a real low from the receive side counts as
   // the receive side having seen the core reset.
@@ -149,6 +152,12 @@ module agr_tsq_mailbox
 
   assign online = ready_sync & seen_low_r;
 
+  // An open request is copied into the core register and acknowledged at
+  // once, without waiting for the grant, so the receive side is free again
+  // in time for the next frame at line rate. The register is refilled no
+  // earlier than the cycle after a take, which keeps the valid low there.
+  assign load   = online & (req_sync != ack_r) & ~full_r;
+
   // Offline, the acknowledge follows the request, so whatever was open at a
   // reset is dropped and the next toggle starts from a common baseline.
   always_ff @(posedge i_clk) begin
@@ -156,26 +165,35 @@ module agr_tsq_mailbox
       seen_low_r  <= 1'b0;
       ack_r       <= 1'b0;
       drop_seen_r <= 1'b0;
+      full_r      <= 1'b0;
     end else begin
       seen_low_r  <= seen_low_r | ~ready_sync;
-      ack_r       <= online ? ack_r ^ i_take : req_sync;
+      ack_r       <= online ? ack_r ^ load : req_sync;
       drop_seen_r <= drop_sync;
+      full_r      <= load | (full_r & ~i_take);
     end
   end
 
-  assign o_valid = online & (req_sync != ack_r);
+  // read by the queue only while full
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      entry_r <= held_r;
+    end
+  end
+
+  assign o_valid = full_r;
   assign o_drop  = online & (drop_sync != drop_seen_r);
 
   always_comb begin
     o_tag          = '0;
     o_tag.ingress  = 1'b1;
-    o_tag.msg_type = held_r.msg_type;
-    o_tag.domain   = held_r.domain;
-    o_tag.seq_id   = held_r.seq_id;
+    o_tag.msg_type = entry_r.msg_type;
+    o_tag.domain   = entry_r.domain;
+    o_tag.seq_id   = entry_r.seq_id;
   end
 
-  assign o_corr  = corr_t'(held_r.operand) << OPERAND_LSB;
-  assign o_epoch = held_r.epoch;
+  assign o_corr  = corr_t'(entry_r.operand) << OPERAND_LSB;
+  assign o_epoch = entry_r.epoch;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
@@ -201,19 +219,30 @@ module agr_tsq_mailbox
     ack_past_r <= ack_r;
   end
 
+  logic [$bits(held_t)-1:0] entry_past_r;
+
+  always_ff @(posedge i_clk) begin
+    entry_past_r <= entry_r;
+  end
+
   // receive side: a request toggles only on a free mailbox
   a_req_when_free :
   assert property (@(posedge i_rx_clk) disable iff (!run) rx_past_r && req_r != req_past_r |-> free_past_r);
   a_held_stable :
   assert property (@(posedge i_rx_clk) disable iff (!run) busy |=> $stable(held_r));
 
-  // core side: one acknowledge per take, and a take only of an open request
-  a_take_open :
+  // core side: one acknowledge per copy, a take only of a full register,
+  // and the entry held until its take
+  a_take_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
-  a_ack_on_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && i_take |=> ack_r != ack_past_r);
-  a_ack_only_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !i_take |=> ack_r == ack_past_r);
+  a_ack_on_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && load |=> ack_r != ack_past_r);
+  a_ack_only_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !load |=> ack_r == ack_past_r);
+  a_entry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r && !i_take |=> full_r && entry_r == entry_past_r);
+  a_low_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !o_valid);
 `endif
 
 endmodule
