@@ -56,13 +56,11 @@ module agr_tsq
   localparam int OPERAND_LSB = 8;
   localparam int OPERAND_W = 32;
   localparam int SUB_NS_W = 8;
-  localparam int FINE_W = NSEC_W + SUB_NS_W;
-  localparam int SUM_W = FINE_W + 1;
   localparam int ROUND_W = NSEC_W + 1;
 
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(TSQ_DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(TSQ_DEPTH);
-  localparam logic signed [ROUND_W-1:0] NSEC_WRAP = ROUND_W'(NSEC_PER_SEC);
+  localparam logic [ROUND_W-1:0] NSEC_WRAP = ROUND_W'(NSEC_PER_SEC);
 
   localparam logic [1:0] WORD_STATUS = 2'd0;
   localparam logic [1:0] WORD_TAG = 2'd1;
@@ -86,6 +84,21 @@ module agr_tsq
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
+
+  // entry after the intake: the rounded low nanoseconds, and the top bits
+  // with their step of -1, 0 or +1 still to add
+  localparam int LOW_NSEC_W = OPERAND_W - SUB_NS_W;
+  localparam int TOP_W = NSEC_W - LOW_NSEC_W;
+  localparam int HIGH_W = ROUND_W - LOW_NSEC_W;
+
+  typedef struct packed {
+    logic                  step;
+    source_tag_t           tag;
+    logic [1:0]            sec;
+    logic [TOP_W-1:0]      top;
+    logic [1:0]            step_up;
+    logic [LOW_NSEC_W-1:0] low_nsec;
+  } intake_t;
 
   // entry as offered: a time word, or the ingress operand bits 39:8
   typedef struct packed {
@@ -215,10 +228,10 @@ module agr_tsq
   end
 
   // ==========================================================================
-  // Intake pipeline
+  // Grant stage
   // ==========================================================================
   // Stage 0 holds the granted entry, which keeps the arbiter off the
-  // ingress subtract.
+  // intake arithmetic.
   logic   s0_valid_r;
   offer_t s0_offer_r;
 
@@ -234,20 +247,51 @@ module agr_tsq
     s0_offer_r <= chosen;
   end
 
-  // Stage 1 is the intake cycle and takes the time of day, the residence
-  // counter and the epoch. An ingress entry carries T and the signed
-  // residence since arrival, any other entry its own time word and zero.
-  logic                        s1_valid_r;
-  logic                        s1_step_r;
-  source_tag_t                 s1_tag_r;
-  logic        [          1:0] s1_sec_r;
-  logic        [   FINE_W-1:0] s1_fine_r;
-  logic        [OPERAND_W-1:0] s1_since_r;
-  tsq_time_t                   offer_time;
-  logic        [OPERAND_W-1:0] since;
+  // ==========================================================================
+  // Intake
+  // ==========================================================================
+  // The intake cycle takes the time of day, the residence counter and the
+  // epoch. For an ingress entry it adds T, a, not R and the carry-in and
+  // rounding constant in one carry-save sum, which gives the rounded low
+  // bits of T + (a - R). A parallel subtract gives the carry and sign of
+  // a - R, which set the step of the upper bits, added in the next cycle.
+  // Any other entry takes its own time word, already whole.
+  localparam int LOW_W = OPERAND_W + 2;
+  localparam logic [LOW_W-1:0] ROUND_IN = LOW_W'(1 + (1 << (SUB_NS_W - 1)));
 
-  assign offer_time = s0_offer_r.value;
-  assign since = s0_offer_r.value - i_res[OPERAND_LSB+:OPERAND_W];
+  tsq_time_t                 offer_time;
+  logic      [OPERAND_W-1:0] residence_n;
+  logic      [  OPERAND_W:0] since;
+  logic      [OPERAND_W-1:0] tod_low;
+  logic      [    LOW_W-1:0] low;
+  logic      [          1:0] step_up;
+  intake_t                   intake;
+
+  assign offer_time  = s0_offer_r.value;
+  assign residence_n = ~i_res[OPERAND_LSB+:OPERAND_W];
+  assign since       = {1'b0, s0_offer_r.value} + {1'b0, residence_n} + 1'b1;
+  assign tod_low     = {i_tod.nsec[OPERAND_W-SUB_NS_W-1:0], i_tod.frac[FRAC_W-1-:SUB_NS_W]};
+  assign low         = LOW_W'(tod_low) + LOW_W'(s0_offer_r.value) + LOW_W'(residence_n) + ROUND_IN;
+  assign step_up     = low[LOW_W-1:OPERAND_W] - 2'(since[OPERAND_W]) - 2'(since[OPERAND_W-1]);
+
+  always_comb begin
+    intake.step = s0_offer_r.epoch != i_epoch;
+    intake.tag  = s0_offer_r.tag;
+    if (s0_offer_r.tag.ingress) begin
+      intake.sec      = i_tod.sec[1:0];
+      intake.top      = i_tod.nsec[NSEC_W-1-:TOP_W];
+      intake.step_up  = step_up;
+      intake.low_nsec = low[OPERAND_W-1:SUB_NS_W];
+    end else begin
+      intake.sec      = offer_time.sec;
+      intake.top      = offer_time.nsec[NSEC_W-1-:TOP_W];
+      intake.step_up  = '0;
+      intake.low_nsec = offer_time.nsec[LOW_NSEC_W-1:0];
+    end
+  end
+
+  logic    s1_valid_r;
+  intake_t s1_intake_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,123 +302,77 @@ module agr_tsq
   end
 
   always_ff @(posedge i_clk) begin
-    s1_step_r <= s0_offer_r.epoch != i_epoch;
-    s1_tag_r  <= s0_offer_r.tag;
-    if (s0_offer_r.tag.ingress) begin
-      s1_sec_r   <= i_tod.sec[1:0];
-      s1_fine_r  <= {i_tod.nsec, i_tod.frac[FRAC_W-1-:SUB_NS_W]};
-      s1_since_r <= since;
-    end else begin
-      s1_sec_r   <= offer_time.sec;
-      s1_fine_r  <= {offer_time.nsec, SUB_NS_W'(0)};
-      s1_since_r <= '0;
-    end
+    s1_intake_r <= intake;
   end
 
-  // Stage 2 forms T - (R - a) in 2^-8 ns. The bits above the operand take
-  // the carry and the sign by selection, so only the low add ripples.
-  localparam int HIGH_W = SUM_W - OPERAND_W;
-
-  logic                      s2_valid_r;
-  logic                      s2_step_r;
-  source_tag_t               s2_tag_r;
-  logic        [        1:0] s2_sec_r;
-  logic signed [  SUM_W-1:0] s2_sum_r;
-  logic        [OPERAND_W:0] low_sum;
-  logic        [ HIGH_W-1:0] fine_high;
-  logic        [ HIGH_W-1:0] high_sum;
-
-  assign low_sum   = {1'b0, s1_fine_r[OPERAND_W-1:0]} + {1'b0, s1_since_r};
-  assign fine_high = HIGH_W'(s1_fine_r[FINE_W-1:OPERAND_W]);
-
-  always_comb begin
-    unique case ({
-      low_sum[OPERAND_W], s1_since_r[OPERAND_W-1]
-    })
-      2'b10:   high_sum = fine_high + 1'b1;
-      2'b01:   high_sum = fine_high - 1'b1;
-      default: high_sum = fine_high;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s2_step_r <= s1_step_r;
-    s2_tag_r  <= s1_tag_r;
-    s2_sec_r  <= s1_sec_r;
-    s2_sum_r  <= {high_sum, low_sum[OPERAND_W-1:0]};
-  end
-
-  // Stage 3 rounds half up to the nanosecond and folds the result into
-  // the second, borrowing from or carrying into the seconds bits.
-  logic signed [ROUND_W-1:0] rounded;
-  logic signed [ROUND_W-1:0] rounded_up;
-  logic signed [ROUND_W-1:0] rounded_down;
+  // ==========================================================================
+  // Fold
+  // ==========================================================================
+  // The whole nanoseconds are negative only when the top bits are zero and
+  // step down, which picks the one wrap that can apply before the add.
+  logic        [ HIGH_W-1:0] high;
+  logic signed [ROUND_W-1:0] whole;
+  logic                      negative;
+  logic        [ROUND_W-1:0] wrapped;
+  logic                      carry;
   entry_t                    entry;
 
-  assign rounded = s2_sum_r[SUM_W-1-:ROUND_W] + ROUND_W'(s2_sum_r[SUB_NS_W-1]);
-  assign rounded_up = s2_sum_r[SUM_W-1-:ROUND_W] + NSEC_WRAP + ROUND_W'(s2_sum_r[SUB_NS_W-1]);
-  assign rounded_down = s2_sum_r[SUM_W-1-:ROUND_W] - NSEC_WRAP + ROUND_W'(s2_sum_r[SUB_NS_W-1]);
+  assign negative = s1_intake_r.top == '0 && s1_intake_r.step_up == 2'b11;
+  assign high = HIGH_W'(s1_intake_r.top) + {{(HIGH_W - 2) {s1_intake_r.step_up[1]}}, s1_intake_r.step_up};
+  assign whole = {high, s1_intake_r.low_nsec};
+  assign wrapped = whole + (negative ? NSEC_WRAP : -NSEC_WRAP);
+  assign carry = ~negative & ~wrapped[ROUND_W-1];
 
   always_comb begin
-    entry.step = s2_step_r;
-    entry.tag  = s2_tag_r;
-    if (rounded < 0) begin
-      entry.time_word.sec  = s2_sec_r - 1'b1;
-      entry.time_word.nsec = rounded_up[NSEC_W-1:0];
-    end else if (rounded_down >= 0) begin
-      entry.time_word.sec  = s2_sec_r + 1'b1;
-      entry.time_word.nsec = rounded_down[NSEC_W-1:0];
-    end else begin
-      entry.time_word.sec  = s2_sec_r;
-      entry.time_word.nsec = rounded[NSEC_W-1:0];
-    end
+    entry.step           = s1_intake_r.step;
+    entry.tag            = s1_intake_r.tag;
+    entry.time_word.sec  = s1_intake_r.sec - 2'(negative) + 2'(carry);
+    entry.time_word.nsec = (negative || carry) ? wrapped[NSEC_W-1:0] : whole[NSEC_W-1:0];
   end
 
   // ==========================================================================
   // Queue
   // ==========================================================================
+  // The entry is written a cycle ahead of its push, when the fill that the
+  // push cycle will start with is already known. A write then never lands on
+  // an entry that is still in the queue, but it can land on the head in the
+  // cycle that pops it, which the storage reads before it writes.
   logic   [ ADDR_W-1:0] head_r;
   logic   [ ADDR_W-1:0] head_nxt;
   logic   [ ADDR_W-1:0] tail_r;
   logic   [ ADDR_W-1:0] tail_nxt;
   logic   [COUNT_W-1:0] count_r;
   logic   [COUNT_W-1:0] count_nxt;
-  logic                 full;
+  logic                 push_r;
+  logic                 refuse_r;
+  logic                 write;
   logic                 empty;
-  logic                 push;
-  logic                 refuse;
   logic                 tag_read;
   logic                 pop;
   entry_t               head;
 
-  assign full      = count_r == FULL_COUNT;
   assign empty     = count_r == '0;
-  assign push      = s2_valid_r & ~full;
-  assign refuse    = s2_valid_r & full;
   assign tag_read  = i_reg.rd & (i_reg.addr[3:2] == WORD_TAG);
   assign pop       = tag_read & ~empty;
+  assign count_nxt = count_r + COUNT_W'(push_r) - COUNT_W'(pop);
+  assign write     = s1_valid_r & (count_nxt != FULL_COUNT);
 
   assign head_nxt  = !pop ? head_r : (head_r == LAST_ADDR) ? '0 : head_r + 1'b1;
-  assign tail_nxt  = !push ? tail_r : (tail_r == LAST_ADDR) ? '0 : tail_r + 1'b1;
-  assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(pop);
+  assign tail_nxt  = !write ? tail_r : (tail_r == LAST_ADDR) ? '0 : tail_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
+      head_r   <= '0;
+      tail_r   <= '0;
+      count_r  <= '0;
+      push_r   <= 1'b0;
+      refuse_r <= 1'b0;
     end else begin
-      head_r  <= head_nxt;
-      tail_r  <= tail_nxt;
-      count_r <= count_nxt;
+      head_r   <= head_nxt;
+      tail_r   <= tail_nxt;
+      count_r  <= count_nxt;
+      push_r   <= write;
+      refuse_r <= s1_valid_r & ~write;
     end
   end
 
@@ -384,7 +382,7 @@ module agr_tsq
       .ADDR_W(ADDR_W)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (push),
+      .i_wr_en  (write),
       .i_wr_addr(tail_r),
       .i_wr_data(entry),
       .i_rd_addr(head_r),
@@ -394,20 +392,36 @@ module agr_tsq
   // ==========================================================================
   // Drop count
   // ==========================================================================
-  logic [DROP_SOURCES-1:0] lost;
-  logic [     DROPS_W-1:0] drops_r;
+  // The drops of a cycle arrive late, so they are added to the low bits
+  // alone and only choose between the upper bits and their increment.
+  localparam int LOST_W = $clog2(DROP_SOURCES + 1);
+  localparam int DROPS_LOW_W = LOST_W + 1;
+  localparam int DROPS_HIGH_W = DROPS_W - DROPS_LOW_W;
 
-  assign lost = {refuse, event_lost, tx_lost, i_rx_drop};
+  logic [DROP_SOURCES-1:0] lost;
+  logic [      LOST_W-1:0] lost_count;
+  logic [     DROPS_W-1:0] drops_r;
+  logic [   DROPS_LOW_W:0] drops_low;
+  logic [DROPS_HIGH_W-1:0] drops_high;
+  logic [DROPS_HIGH_W-1:0] drops_next_high;
+
+  assign lost = {refuse_r, event_lost, tx_lost, i_rx_drop};
+  assign lost_count = LOST_W'($countones(lost));
+  assign drops_low = {1'b0, drops_r[DROPS_LOW_W-1:0]} + (DROPS_LOW_W + 1)'(lost_count);
+  assign drops_high = drops_r[DROPS_W-1:DROPS_LOW_W];
+  assign drops_next_high = drops_high + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drops_r <= '0;
     end else begin
-      drops_r <= drops_r + DROPS_W'($countones(lost));
+      drops_r <= {
+        drops_low[DROPS_LOW_W] ? drops_next_high : drops_high, drops_low[DROPS_LOW_W-1:0]
+      };
     end
   end
 
-  assign o_push = push;
+  assign o_push = push_r;
   assign o_drop = |lost;
 
   // ==========================================================================
@@ -446,11 +460,11 @@ module agr_tsq
 
   assign o_reg_err = tag_read & empty;
 
-  // Fields that the queue fills itself or never reads. The fold reads the
-  // upper sum below its sign bit only.
+  // Fields that the queue fills itself or never reads. The intake drops
+  // the fraction once rounded, and the fold keeps the nanoseconds only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag, i_rx_corr, rounded_up};
+  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag, i_rx_corr, low[SUB_NS_W-1:0], whole, wrapped};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -461,19 +475,23 @@ module agr_tsq
   endclocking
   default disable iff (!i_rst_n);
 
-  logic [ADDR_W:0] fill_distance;
+  logic [ ADDR_W:0] fill_distance;
+  logic [COUNT_W:0] allocated;
 
   assign fill_distance = (tail_r >= head_r) ? (ADDR_W + 1)'(tail_r - head_r)
                                             : (ADDR_W + 1)'(TSQ_DEPTH) + tail_r - head_r;
+  assign allocated = (COUNT_W + 1)'(count_r) + (COUNT_W + 1)'(push_r);
 
   a_write_room :
-  assert property (push |-> count_r < FULL_COUNT);
+  assert property (write |-> count_nxt < FULL_COUNT);
   a_count_bound :
-  assert property (count_r <= FULL_COUNT);
+  assert property (allocated <= (COUNT_W + 1)'(TSQ_DEPTH));
   a_count_step :
-  assert property (##1 count_r == $past(count_r) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
+  assert property (##1 count_r == $past(count_r) + COUNT_W'($past(push_r)) - COUNT_W'($past(pop)));
   a_count_pointers :
-  assert property (32'(fill_distance) == ((count_r == FULL_COUNT) ? 0 : 32'(count_r)));
+  assert property (32'(fill_distance) == ((32'(allocated) == TSQ_DEPTH) ? 0 : 32'(allocated)));
+  a_push_follows_write :
+  assert property (##1 push_r == $past(write));
   a_one_grant :
   assert property ($onehot0(grant));
   a_take_valid :
@@ -483,9 +501,9 @@ module agr_tsq
   a_err_read :
   assert property (o_reg_err |-> tag_read && empty);
   a_nsec_range :
-  assert property (s2_valid_r |-> entry.time_word.nsec < NSEC_PER_SEC);
+  assert property (s1_valid_r |-> entry.time_word.nsec < NSEC_PER_SEC);
   a_pipe_order :
-  assert property (s0_valid_r |=> s1_valid_r ##1 s2_valid_r);
+  assert property (s0_valid_r |=> s1_valid_r ##1 (push_r || refuse_r));
 `endif
 
 endmodule

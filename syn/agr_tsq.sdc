@@ -26,6 +26,6 @@ set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports i_clk]
 set_input_delay -max $input_max -clock core_clk $data_inputs
 set_input_delay -min $input_min -clock core_clk $data_inputs
 set_input_delay -max 100 -clock core_clk [get_ports {i_tod* i_res* i_epoch*}]
-set_input_delay -max 150 -clock core_clk [get_ports {i_rx_valid* i_rx_tag* i_rx_corr* i_rx_epoch*}]
+set_input_delay -max 150 -clock core_clk [get_ports {i_rx_valid* i_rx_tag* i_rx_corr* i_rx_epoch* i_rx_drop*}]
 set_output_delay -max $output_max -clock core_clk [all_outputs]
 set_output_delay -min $output_min -clock core_clk [all_outputs]

@@ -22,8 +22,9 @@ module agr_fv_tsq #(
     input logic [EVENT_INPUTS-1:0] i_event_pending,
     input logic                    i_s0_valid,
     input logic                    i_s1_valid,
-    input logic                    i_s2_valid,
-    // queue
+    input logic                    i_refuse,
+    // queue, written a cycle ahead of the push
+    input logic                    i_write,
     input logic                    i_push,
     input logic                    i_pop,
     input logic                    i_tag_read,
@@ -54,7 +55,7 @@ module agr_fv_tsq #(
 
   assign offers = TALLY_W'($countones({i_tx_valid, i_event_valid, i_rx_take, i_rx_drop}));
   assign in_flight = TALLY_W'($countones(
-      {i_tx_pending, i_event_pending, i_s0_valid, i_s1_valid, i_s2_valid}
+      {i_tx_pending, i_event_pending, i_s0_valid, i_s1_valid, i_refuse}
   ));
   assign conserved = offered_r == pushed_r + i_drops[TALLY_W-1:0] + in_flight;
 
@@ -64,7 +65,7 @@ module agr_fv_tsq #(
       pushed_r  <= '0;
     end else begin
       offered_r <= offered_r + offers;
-      pushed_r  <= pushed_r + TALLY_W'(i_push);
+      pushed_r  <= pushed_r + TALLY_W'(i_write);
     end
   end
 
@@ -72,7 +73,8 @@ module agr_fv_tsq #(
   // Tracked entry
   // ==========================================================================
   // One written entry, picked freely, is followed by the number of entries
-  // ahead of it. It must be the head exactly when that number is zero.
+  // ahead of it. It must be the head exactly when that number is zero. The
+  // allocated fill counts the entry written but not yet pushed.
   logic               pick;
   logic               tracked_r;
   logic [ENTRY_W-1:0] tracked_data_r;
@@ -80,6 +82,8 @@ module agr_fv_tsq #(
   logic               tracked_pop;
   logic               popped_r;
   logic               in_queue;
+  logic [COUNT_W-1:0] allocated;
+  logic [COUNT_W-1:0] allocated_after;
 
 `ifdef FORMAL
   // left undriven, the proof script makes it a free input
@@ -92,8 +96,10 @@ module agr_fv_tsq #(
   assign pick = pick_r;
 `endif
 
-  assign tracked_pop = tracked_r & i_pop & (ahead_r == '0);
-  assign in_queue    = !tracked_r || ahead_r < i_count;
+  assign allocated       = i_count + COUNT_W'(i_push);
+  assign allocated_after = allocated - COUNT_W'(i_pop);
+  assign tracked_pop     = tracked_r & i_pop & (ahead_r == '0);
+  assign in_queue        = !tracked_r || ahead_r < allocated;
 
   // Storage view, which lets the unbounded proof close: the pointers agree
   // with the fill and the tracked word stays in its slot.
@@ -103,7 +109,7 @@ module agr_fv_tsq #(
   logic            slot_ok;
 
   assign tracked_sum = (ADDR_W + 1)'(i_head_addr) + (ADDR_W + 1)'(ahead_r);
-  assign fill_sum = (ADDR_W + 1)'(i_head_addr) + (ADDR_W + 1)'(i_count % TSQ_DEPTH);
+  assign fill_sum = (ADDR_W + 1)'(i_head_addr) + (ADDR_W + 1)'(allocated % TSQ_DEPTH);
   assign pointers_ok = 32'(i_head_addr) < TSQ_DEPTH && 32'(i_tail_addr) < TSQ_DEPTH &&
       32'(i_tail_addr) ==
       ((32'(fill_sum) >= TSQ_DEPTH) ? 32'(fill_sum) - TSQ_DEPTH : 32'(fill_sum));
@@ -117,9 +123,9 @@ module agr_fv_tsq #(
       popped_r  <= 1'b0;
     end else begin
       popped_r <= tracked_pop;
-      if (!tracked_r && i_push && pick) begin
+      if (!tracked_r && i_write && pick) begin
         tracked_r <= 1'b1;
-        ahead_r   <= i_count - COUNT_W'(i_pop);
+        ahead_r   <= allocated_after;
       end else if (tracked_pop) begin
         tracked_r <= 1'b0;
       end else if (tracked_r && i_pop) begin
@@ -129,7 +135,7 @@ module agr_fv_tsq #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (!tracked_r && i_push && pick) begin
+    if (!tracked_r && i_write && pick) begin
       tracked_data_r <= i_write_data;
     end
   end
@@ -138,6 +144,7 @@ module agr_fv_tsq #(
   // Properties
   // ==========================================================================
   logic               past_valid_r;
+  logic               past_write_r;
   logic               past_push_r;
   logic               past_pop_r;
   logic [COUNT_W-1:0] past_count_r;
@@ -147,12 +154,14 @@ module agr_fv_tsq #(
 
   always_ff @(posedge i_clk) begin
     past_valid_r <= i_rst_n;
+    past_write_r <= i_write;
     past_push_r  <= i_push;
     past_pop_r   <= i_pop;
     past_count_r <= i_count;
   end
 
-  assign count_ok = i_count == past_count_r + COUNT_W'(past_push_r) - COUNT_W'(past_pop_r);
+  assign count_ok = i_count == past_count_r + COUNT_W'(past_push_r) - COUNT_W'(past_pop_r) &&
+      i_push == past_write_r;
   assign time_ok = i_time == tracked_data_r[TIME_W-1:0];
   assign empty_read_ok = i_reg_err == (i_tag_read && i_count == '0) &&
       (!i_reg_err || i_reg_rdata == '0);
@@ -168,8 +177,8 @@ module agr_fv_tsq #(
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      assert (!i_push || i_count < FULL_COUNT);
-      assert (i_count <= FULL_COUNT);
+      assert (!i_write || allocated_after < FULL_COUNT);
+      assert (allocated <= FULL_COUNT);
       assert (conserved);
       assert (in_queue);
       assert (pointers_ok);
@@ -184,6 +193,7 @@ module agr_fv_tsq #(
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
+      cover (i_write);
       cover (i_push);
       cover (i_pop);
       cover (tracked_r);
@@ -198,9 +208,9 @@ module agr_fv_tsq #(
   default clocking check_clock @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n); a_write_room :
-  assert property (i_push |-> i_count < FULL_COUNT);
+  assert property (i_write |-> allocated_after < FULL_COUNT);
   a_count_bound :
-  assert property (i_count <= FULL_COUNT);
+  assert property (allocated <= FULL_COUNT);
   a_conserved :
   assert property (conserved);
   a_tracked_in_queue :
@@ -243,8 +253,9 @@ bind agr_tsq agr_fv_tsq #(
     .i_event_pending(event_pending_r),
     .i_s0_valid     (s0_valid_r),
     .i_s1_valid     (s1_valid_r),
-    .i_s2_valid     (s2_valid_r),
-    .i_push         (push),
+    .i_refuse       (refuse_r),
+    .i_write        (write),
+    .i_push         (push_r),
     .i_pop          (pop),
     .i_tag_read     (tag_read),
     .i_write_data   (entry),
