@@ -1054,9 +1054,16 @@ Ingress mailbox
 
 The receive side of the mailbox captures the entry in the cycle of o_ts_valid: the tag fields, bits 39:8 of
 o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
-two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
-side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
-free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
+two-stage synchronizer, copies the entry into a core register and toggles the acknowledge at the next edge,
+without waiting for the grant. The core register shows the entry to the arbiter until it is granted and
+takes the next entry no earlier than the cycle after the grant. The receive side is free again when it sees
+the acknowledge through its own two-stage synchronizer.
+
+The mailbox is free again within 4 core cycles and 3 receive cycles after the capture edge, whatever the
+arbiter wait, as long as the previous entry has left the core register. At the shortest spacing of 64-byte
+frames, 9 receive cycles, this leaves at least one cycle to spare. The previous entry waits at most
+NUM_PORTS−1 cycles for its grant, so at four ports every port can queue every frame at line rate while the
+queue has room.
 
 An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
 the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,
@@ -1087,12 +1094,40 @@ section 3.
        entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
        reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
    * - Receive, port p
-     - Drops the entry in port p's mailbox and does not count it, unless the core had granted it before the
-       reset reached the core side (two or three core cycles). The receive side takes no entry during the reset
-       or in the first four cycles after it, and counts none. While the receive side is in reset, the core side
-       follows its request toggle, so no entry appears when the reset ends. Other ports are not affected.
+     - Drops the entry in port p's mailbox and does not count it, unless the core side had copied it into its
+       register before the reset reached the core side (two or three core cycles). A copied entry is queued.
+       The receive side takes no entry during the reset or in the first four cycles after it, and counts none.
+       While the receive side is in reset, the core side follows its request toggle, so no entry appears when
+       the reset ends. Other ports are not affected.
 
 No source can create an entry in the queue by a reset alone, and no entry is written twice.
+
+Implementation figures
+----------------------
+
+The figures below were measured at the default sizes by synthesis with ideal clocks and wires estimated by
+fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entries of 63 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - agr_tsq alone
+     - 9,287 cells, 2,543 flip-flops, worst slack 279 ps
+     - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
+   * - agr_tsq in the default build
+     - 9,348 cells, 2,543 flip-flops
+     - make synth
+   * - Four agr_tsq_mailbox in the default build
+     - 1,691 cells, 556 flip-flops
+     - make synth
+
+Besides the 2,016 storage bits, agr_tsq holds 527 flip-flops: the egress and event holding registers (314),
+the grant and intake stages (131), the push and refusal flags, pointers and count (18), and TSQ_DROPS and
+TSQ_TIME (64). Each mailbox holds its entry twice, on the receive side and in the core register (60 bits
+each), and 19 flip-flops of handshake and synchronizers.
 
 Block interface
 ---------------

@@ -63,26 +63,27 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 82,787 cells. The eight paths take 63,773, mostly the FCS matrices and
-       the correction and checksum adders, and the queue with its mailboxes 10,234.
+     - Missed. make synth reports 81,647 cells. The eight paths take 54,733, mostly the FCS matrices and
+       the correction and checksum adders, and the queue with its mailboxes 11,039 (agr_tsq 9,348, the
+       four mailboxes 1,691).
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,847 without the followers and the event unit. The queue holds 2,577
-       (2,016 of them storage) and the four mailboxes 304. Each path holds about 430 flip-flops besides
+     - Missed. make synth reports 13,661. The queue holds 2,543 (2,016 of them storage) and the four
+       mailboxes 556, of which 240 are the core registers that keep ingress entries at line rate. Each path holds about 430 flip-flops besides
        its delay line, against an allocation of 320.
    * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
-     - Missed. The block reports 9,502 cells and 2,645 flip-flops. The storage wrapper alone, built as
-       flip-flops at 32 entries of 63 bits, takes 7,137 cells, because every stored bit needs a hold
-       multiplexer and an output inverter besides its flip-flop. Only a latch array or a register-file
-       macro behind agr_ram can reach the target. The rest of the block holds 629 flip-flops: the egress
-       and event holding registers (310), the intake pipeline (240), the drop count and TSQ_TIME (64) and
-       the pointers.
+     - Missed. The block reports 9,287 cells and 2,543 flip-flops with 279 ps to spare. The storage
+       wrapper, built as flip-flops at 32 entries of 63 bits, takes about 7,100 cells, because every stored
+       bit needs a hold multiplexer and an output inverter besides its flip-flop. Only a latch array or a
+       register-file macro behind agr_ram can reach the target. The rest of the block holds 527
+       flip-flops: the egress and event holding registers (314), the grant and intake stages (131), TSQ_DROPS
+       and TSQ_TIME (64), and the flags, pointers and count (18).
    * - Four ports at line rate lose no ingress entry (section 12.4 of the specification)
-     - Not met in the worst case. A mailbox is free again within 4 core cycles and 3 receive cycles after
-       its capture, plus the arbiter wait of up to 3 cycles, while 64-byte frames at the shortest spacing
-       give 9 cycles until the next capture. When all four mailboxes request in one cycle, port 3 waits 3
-       cycles, and if both of its synchronizers then resolve a cycle late, its next entry is dropped and
-       counted. Without that late resolution it is free within 8 cycles. The mailbox has no proof,
-       and it was simulated only with ideal synchronizers, outside the test suite.
+     - Not checked in make test. The unit testbenches send each port's random ingress entries 12 receive
+       cycles apart, and the top-level test tsq_line_rate fails for the checker's reason given below. A
+       simulation outside the test suite, of four mailboxes and agr_tsq with entries 9 receive cycles apart
+       on every port at offsets up to ±100 ppm, lost no entry with ideal synchronizers and with every
+       synchronizer resolving a cycle late, where the previous mailbox lost 43 of 348. The mailbox has no
+       proof.
    * - 2.56 ns on every clock (make synth)
      - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
        thin, and by ideal clocks before repair the worst endpoint is at -169 ps. No layout has

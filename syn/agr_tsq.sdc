@@ -18,10 +18,9 @@ set clock_margin 20
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty $clock_margin [all_clocks]
 
-# The time inputs come straight from the time-of-day registers. The mailbox
-# valid leaves a register through two gates, and the mailbox data is held
-# stable from another domain, so both get a small delay instead of the port
-# budget.
+# The time inputs come straight from the time-of-day registers, and the
+# mailbox inputs from the core registers of the mailboxes, the drop through
+# two gates, so both get a small delay instead of the port budget.
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports i_clk]]
 set_input_delay -max $input_max -clock core_clk $data_inputs
 set_input_delay -min $input_min -clock core_clk $data_inputs
