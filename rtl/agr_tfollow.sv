@@ -35,7 +35,6 @@ module agr_tfollow
   localparam int FILTER_W = 16;
   localparam int FILTER_DROP = ERR_W - FILTER_W;
   localparam int FILTER_SHIFT = 9;
-  localparam int BOUND_W = 12;
   localparam int COUNT_W = 16;
   localparam int AGE_LSB = 24;
   localparam int HEARTBEAT_BIT = 25;
@@ -126,57 +125,108 @@ module agr_tfollow
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Only the settings bits in use cross: LOCK_BOUND is compared in 2^-12 ns.
-  // A value is used only in a cycle in which two successive synchronized
-  // samples agree. In any other cycle the loop and the lock detector keep
-  // their state, so a mixture of old and new bits never acts.
-  localparam int CFG_W = 2 * SHIFT_W + BOUND_W + COUNT_W;
+  // Only the settings bits in use cross: the gains, and bits 15:8 of
+  // LOCK_BOUND and LOCK_COUNT. They cross a slice at a time through one
+  // narrow synchronizer, in a sweep over all slices. A slice that differs
+  // from the held copy replaces it, and the copy is used only after a whole
+  // sweep has found no difference. A slice taken while a write lands can
+  // mix old and new bits, so the copy is never used until a later sweep
+  // has seen every slice settled.
+  localparam int LOCK_LSB = 8;
+  localparam int LOCK_W = 16 - LOCK_LSB;
+  localparam int CFG_W = 2 * SHIFT_W + 2 * LOCK_W;
+  localparam int SLICE_W = 4;
+  localparam int SLICE_INDEX_W = 3;
+  localparam int SLICES = 2 ** SLICE_INDEX_W;
+  localparam int CFG_PAD_W = SLICES * SLICE_W;
 
-  logic [  CFG_W-1:0] cfg_in;
-  logic [  CFG_W-1:0] cfg_sync;
-  logic [  CFG_W-1:0] cfg_r;
-  logic               cfg_stable;
-  logic [SHIFT_W-1:0] kp_shift;
-  logic [SHIFT_W-1:0] ki_shift;
-  logic [BOUND_W-1:0] lock_bound;
-  logic [COUNT_W-1:0] lock_count;
+  logic [        CFG_W-1:0] cfg_in;
+  logic [    CFG_PAD_W-1:0] cfg_in_pad;
+  logic [    CFG_PAD_W-1:0] cfg_held;
+  // the padding above the settings is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    CFG_PAD_W-1:0] cfg_merged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        CFG_W-1:0] cfg_r;
+  logic [        CFG_W-1:0] cfg_nxt;
+  logic [SLICE_INDEX_W-1:0] slice_r;
+  logic [SLICE_INDEX_W-1:0] slice_at;
+  logic [      SLICE_W-1:0] slice_in;
+  logic [      SLICE_W-1:0] slice_sync;
+  logic                     slice_diff;
+  logic                     sweep_end;
+  logic                     seen_r;
+  logic                     seen_nxt;
+  logic                     cfg_stable_r;
+  logic                     cfg_stable_nxt;
+  logic                     cfg_stable;
+  logic [      SHIFT_W-1:0] kp_shift;
+  logic [      SHIFT_W-1:0] ki_shift;
+  logic [       LOCK_W-1:0] lock_bound;
+  logic [       LOCK_W-1:0] lock_count;
 
-  localparam logic [CFG_W-1:0] CFG_IN_RESET = {
+  localparam logic [CFG_W-1:0] CFG_RESET = {
     TF_CFG_RESET.kp_shift,
     TF_CFG_RESET.ki_shift,
-    TF_CFG_RESET.lock_bound[COUNT_W-1-:BOUND_W],
-    TF_CFG_RESET.lock_count
+    TF_CFG_RESET.lock_bound[15:LOCK_LSB],
+    TF_CFG_RESET.lock_count[15:LOCK_LSB]
   };
 
   assign cfg_in = {
-    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[COUNT_W-1-:BOUND_W], i_cfg.lock_count
+    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[15:LOCK_LSB], i_cfg.lock_count[15:LOCK_LSB]
   };
 
+  // bits 7:0 of LOCK_BOUND and LOCK_COUNT are not used
+  logic unused_cfg;
+  assign unused_cfg = ^{i_cfg.lock_bound[LOCK_LSB-1:0], i_cfg.lock_count[LOCK_LSB-1:0]};
+
+  // The select is a local register, so only the settings themselves
+  // arrive unrelated to this clock.
+  assign cfg_in_pad = CFG_PAD_W'(cfg_in);
+  assign slice_in   = cfg_in_pad[slice_r*SLICE_W+:SLICE_W];
+
   agr_sync #(
-      .WIDTH      (CFG_W),
+      .WIDTH      (SLICE_W),
       .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(CFG_IN_RESET)
+      .RESET_VALUE('0)
   ) u_cfg_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_d    (cfg_in),
-      .o_q    (cfg_sync)
+      .i_d    (slice_in),
+      .o_q    (slice_sync)
   );
+
+  // compare with the slice that was selected two cycles ago
+  assign slice_at   = slice_r - SLICE_INDEX_W'(SYNC_STAGES);
+  assign cfg_held   = CFG_PAD_W'(cfg_r);
+  assign slice_diff = slice_sync != cfg_held[slice_at*SLICE_W+:SLICE_W];
+  assign sweep_end  = slice_at == SLICE_INDEX_W'(SLICES - 1);
+
+  always_comb begin
+    cfg_merged = cfg_held;
+    cfg_merged[slice_at*SLICE_W+:SLICE_W] = slice_sync;
+    cfg_nxt = cfg_merged[CFG_W-1:0];
+  end
+
+  assign seen_nxt = ~sweep_end & (seen_r | slice_diff);
+  assign cfg_stable_nxt = ~slice_diff & (sweep_end ? ~seen_r : cfg_stable_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_r <= CFG_IN_RESET;
+      cfg_r        <= CFG_RESET;
+      slice_r      <= '0;
+      seen_r       <= 1'b1;
+      cfg_stable_r <= 1'b0;
     end else begin
-      cfg_r <= cfg_sync;
+      cfg_r        <= cfg_nxt;
+      slice_r      <= slice_r + 1'b1;
+      seen_r       <= seen_nxt;
+      cfg_stable_r <= cfg_stable_nxt;
     end
   end
 
-  assign cfg_stable = cfg_sync == cfg_r;
+  assign cfg_stable = cfg_stable_r;
   assign {kp_shift, ki_shift, lock_bound, lock_count} = cfg_r;
-
-  // bits 3:0 of LOCK_BOUND are below the filter resolution
-  logic unused_cfg;
-  assign unused_cfg = ^i_cfg.lock_bound[COUNT_W-BOUND_W-1:0];
 
   // ==========================================================================
   // Registers
@@ -299,8 +349,10 @@ module agr_tfollow
   logic signed [FILTER_W-1:0] err_coarse;
   logic signed [FILTER_W-1:0] filter_step;
   logic [FILTER_W-1:0] filter_mag;
+  logic [FILTER_W-1:0] bound;
   logic in_bound;
   logic count_zero;
+  logic [COUNT_W-1:0] lock_start;
 
   assign err_coarse = err_r[ERR_W-1:FILTER_DROP];
   assign filter_step = FILTER_W'(((FILTER_W + 1)'(err_coarse) - (FILTER_W + 1)'(filter_r))
@@ -309,9 +361,10 @@ module agr_tfollow
 
   // |filter| <= bound, with the ones' complement for a negative value
   assign filter_mag = filter_r ^ {FILTER_W{filter_r[FILTER_W-1]}};
-  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < FILTER_W'(lock_bound))
-      : (filter_mag <= FILTER_W'(lock_bound));
+  assign bound = FILTER_W'({lock_bound, {(LOCK_LSB - FILTER_DROP) {1'b0}}});
+  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < bound) : (filter_mag <= bound);
   assign count_zero = count_r == '0;
+  assign lock_start = COUNT_W'({lock_count, {LOCK_LSB{1'b0}}});
 
   // ==========================================================================
   // Acquisition and tracking
@@ -360,12 +413,12 @@ module agr_tfollow
         end else if (count_zero) begin
           // a hold still seen here belongs to a snapshot from before it
           state_nxt = hold_sync ? ST_WAIT : ST_TRACK;
-          count_nxt = lock_count;
+          count_nxt = lock_start;
         end
       end
       ST_TRACK: begin
         // the count runs down through in-bound cycles and restarts outside
-        count_nxt = lock_count;
+        count_nxt = lock_start;
         if (hold_sync || slip_r) begin
           state_nxt = ST_WAIT;
         end else if (!cfg_stable) begin
