@@ -30,6 +30,7 @@ module agr_tfollow
   localparam int LOW_W = INCR_W;
   localparam int HIGH_W = CORR_W - LOW_W;
   localparam int ERR_W = 20;
+  localparam int ERR_LSB = 2;
   localparam int INTEG_W = 9;
   localparam int SHIFT_W = 5;
   localparam int FILTER_W = 16;
@@ -238,7 +239,7 @@ module agr_tfollow
   corr_t time_r, time_nxt;
   logic [INCR_W-1:0] incr_r, incr_nxt;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
-  logic signed [ERR_W-1:0] err_r, err_nxt;
+  logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
   logic slip_r, slip_nxt;
   logic signed [FILTER_W-1:0] filter_r, filter_nxt;
   logic [COUNT_W-1:0] count_r, count_nxt;
@@ -266,7 +267,10 @@ module agr_tfollow
 
   logic [RES_GRAY_W-1:0] coarse;
   logic [  COARSE_W-1:0] coarse_time;
+  // bits 1:0 of the error are below every term, since both shifts are 3 or more
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  COARSE_W-1:0] err_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  err_over;
   logic [  COARSE_W-1:0] align_time;
   logic                  near_wrap;
@@ -280,10 +284,11 @@ module agr_tfollow
   assign err_over    = (err_full[COARSE_W-1:ERR_W-1] != '0) && (err_full[COARSE_W-1:ERR_W-1] != '1);
 
   always_comb begin
-    err_nxt  = err_full[ERR_W-1:0];
+    err_nxt  = err_full[ERR_W-1:ERR_LSB];
     slip_nxt = err_over;
     if (err_over) begin
-      err_nxt = err_full[COARSE_W-1] ? {1'b1, {(ERR_W - 1) {1'b0}}} : {1'b0, {(ERR_W - 1) {1'b1}}};
+      err_nxt = err_full[COARSE_W-1] ? {1'b1, {(ERR_W - ERR_LSB - 1) {1'b0}}}
+          : {1'b0, {(ERR_W - ERR_LSB - 1) {1'b1}}};
     end
     if (!loop_run) begin
       err_nxt  = '0;
@@ -312,8 +317,8 @@ module agr_tfollow
 
   assign kp_used = (kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : kp_shift;
   assign ki_used = (ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : ki_shift;
-  assign prop_wide = (INCR_W + 1)'($signed({err_r, 1'b0}) >>> kp_used);
-  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, 1'b0}) >>> ki_used);
+  assign prop_wide = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
+  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
   assign loop_on = loop_run && cfg_stable;
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
