@@ -586,10 +586,10 @@ acknowledge is high. The crossings are listed below.
      - core to follower
      - 2
      - 1
-   * - Settings (TF_GAIN, TF_LOCK_BOUND bits 15:4, TF_LOCK_COUNT)
+   * - Settings (TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT bits 15:8), four bits at a time
      - core to follower
      - 2
-     - register reset values
+     - 0, with the copy at the register reset values
    * - Snapshot request, heartbeat
      - follower to core
      - 2
@@ -674,12 +674,13 @@ Lock
 ~~~~
 
 The lock detector works on a filtered error φ in 2^-12 ns, cleared at the phase set and updated in SETTLE and
-TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ floor(TF_LOCK_BOUND /
-16), so bits 3:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
+TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ 16 × floor(TF_LOCK_BOUND /
+256), so bits 7:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
 response to a step of the sampling phase, so the sawtooth of section 9.5.1 does not take the follower out of
 lock. The filter and the reset bound are matched to the reset gains, and slower gains need a larger bound.
 
-A lock counter is loaded with TF_LOCK_COUNT at the start of TRACK. In each TRACK cycle it counts down to zero
+A lock counter is loaded with N = 256 × floor(TF_LOCK_COUNT / 256) at the start of TRACK, so bits 7:0 of
+TF_LOCK_COUNT are ignored. In each TRACK cycle it counts down to zero
 while the error is in bound and is loaded again when it is not. The rules for o_locked are listed below.
 
 .. list-table::
@@ -688,7 +689,7 @@ while the error is in bound and is loaded again when it is not. The rules for o_
    * - Event
      - o_locked
    * - TRACK cycle in bound with the counter at zero
-     - Set at the end of that cycle, so lock follows TF_LOCK_COUNT + 1 cycles in bound in a row
+     - Set at the end of that cycle, so lock follows N + 1 cycles in bound in a row
    * - TRACK cycle out of bound
      - Cleared at the end of that cycle
    * - Slip, synchronized hold high, or any state but TRACK
@@ -721,12 +722,39 @@ first cycle in which RX_LOCKED reads 0 after reading 1. The core reset clears RX
 Settings
 ~~~~~~~~
 
-The follower takes TF_GAIN, bits 15:4 of TF_LOCK_BOUND and TF_LOCK_COUNT through two synchronizer stages and
-one more register. It uses the registered value only in a cycle in which that value equals the synchronized
-one. In any other cycle the proportional term is 0, and the integral term, the lock counter and o_locked keep
-their values. A write that completes at core edge E is therefore in use from the third or fourth receive edge
-after E on, and the loop and lock detector pause for at most two cycles before that. The register reset values
-are KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+The follower keeps its own copy of the 26 setting bits it uses: KP_SHIFT, KI_SHIFT and bits 15:8 of
+TF_LOCK_BOUND and of TF_LOCK_COUNT. They are taken in as eight slices of four bits, listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Bits
+   * - 0, 1
+     - TF_LOCK_COUNT bits 11:8, 15:12
+   * - 2, 3
+     - TF_LOCK_BOUND bits 11:8, 15:12
+   * - 4
+     - KI_SHIFT bits 3:0
+   * - 5
+     - KP_SHIFT bits 2:0, KI_SHIFT bit 4
+   * - 6
+     - 0, 0, KP_SHIFT bits 4:3
+   * - 7
+     - 0
+
+In every receive cycle the next slice in turn enters a two-stage synchronizer, and two cycles later it is
+compared with the same slice of the copy. A slice that differs replaces its part of the copy at the end of
+that cycle. A sweep is the eight compares of slices 0 to 7. The copy is in use from the end of a sweep that
+found no difference until the next difference. While the copy is not in use, the proportional term is 0,
+and the integral term, the lock counter and o_locked keep their values. A slice sampled while a write lands
+can mix old and new bits, but the copy is not used again before a whole sweep has seen every slice settled.
+
+A write that completes at core edge E is therefore in use from the 12th to the 26th receive edge after E on,
+and the copy is out of use for at most 23 receive cycles before that. A write that changes none of the 26
+bits has no effect. The receive reset sets the copy to the register reset values, which are in use from the
+10th edge at which i_rst_n is sampled high. The register reset values are KP_SHIFT 6, KI_SHIFT 14,
+TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
 
 Resets and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1728,7 +1756,7 @@ The follower registers are listed below.
      - BOUND
      - RW
      - 0x8000
-     - Lock bound. Bits 3:0 are ignored
+     - Lock bound. Bits 7:0 are ignored
 
 .. list-table:: TF_LOCK_COUNT fields
    :header-rows: 1
@@ -1742,7 +1770,7 @@ The follower registers are listed below.
      - COUNT
      - RW
      - 4096
-     - Lock count
+     - Lock count in receive cycles. Bits 7:0 are ignored
 
 The queue registers are listed below. A read of TSQ_TAG pops the head entry and latches its time word into
 TSQ_TIME, so the tag and the time read by one software sequence always belong to one entry. A read of TSQ_TAG
