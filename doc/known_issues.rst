@@ -89,14 +89,18 @@ The targets and checks below have not been met or not yet run.
        been run, so the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
-       and the same for agr_tfwatch) reports 1,360 cells and 305 flip-flops for agr_tfollow and 84 cells
-       and 23 flip-flops for agr_tfwatch, 1,444 cells and 328 flip-flops a port. The counter (64), the
-       coarse synchronizer (36) and the settings crossing with its stability check (114) alone pass the
-       flip-flop figure.
+       and the same for agr_tfwatch) reports 1,229 cells and 228 flip-flops for agr_tfollow and 84 cells
+       and 23 flip-flops for agr_tfwatch, 1,313 cells and 251 flip-flops a port, with 375 ps to spare by
+       ideal clocks. In make synth the four followers take 5,216 cells and 912 flip-flops. The counter
+       (64), the coarse synchronizer (36), the loop and lock registers (error 18, increment 18, integral 9,
+       filter 16, lock counter 16) and the settings copy with its slice crossing (39) remain. Only a
+       change of the loop's pipeline or of the fixed crossings can reach the flip-flop figure.
    * - Time follower accuracy and lock time
      - The figures in the specification come from a simulation of agr_phc, agr_tfwatch and agr_tfollow
-       alone, outside make test. No unit testbench of the follower exists yet, and no top-level test checks
-       the ingress operand against its ideal.
+       alone, outside make test. The unit testbench (tb_agr_tfollow) checks lock time and accuracy at seven
+       offsets, but changes the settings only during a receive reset, so a write while locked and the
+       take-up time of the settings are not tested. No top-level test checks the ingress operand against
+       its ideal.
    * - Top-level tests line_rate (with the simulator and under plain Verilator), tsq_line_rate and
        tsq_reset_rx0 to tsq_reset_rx3 fail
      - The top-level checker still takes the ingress time as always invalid. The followers now lock about
