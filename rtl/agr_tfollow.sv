@@ -554,6 +554,12 @@ module agr_tfollow
   a_lock_reset :
   assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
 
+  // settings copy used only after a clean sweep
+  a_cfg_change_unused :
+  assert property (disable iff (!i_rst_n) past_valid_r && cfg_r != $past(cfg_r) |-> !cfg_stable_r);
+  a_cfg_use_at_sweep_end :
+  assert property (disable iff (!i_rst_n) $rose(cfg_stable_r) |-> $past(sweep_end && !seen_r));
+
   // counter monotonic modulo wrap, by exactly the increment
   corr_t time_past_r;
   logic [INCR_W-1:0] incr_past_r;
