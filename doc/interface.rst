@@ -1146,7 +1146,7 @@ fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entr
      - 9,287 cells, 2,543 flip-flops, worst slack 279 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 9,348 cells, 2,543 flip-flops
+     - 9,331 cells, 2,543 flip-flops
      - make synth
    * - Four agr_tsq_mailbox in the default build
      - 1,691 cells, 556 flip-flops

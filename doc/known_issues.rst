@@ -63,11 +63,11 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 81,647 cells. The eight paths take 54,733, mostly the FCS matrices and
-       the correction and checksum adders, and the queue with its mailboxes 11,039 (agr_tsq 9,348, the
+     - Missed. make synth reports 81,076 cells. The eight paths take 54,730, mostly the FCS matrices and
+       the correction and checksum adders, and the queue with its mailboxes 11,022 (agr_tsq 9,331, the
        four mailboxes 1,691).
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 13,661. The queue holds 2,543 (2,016 of them storage) and the four
+     - Missed. make synth reports 13,354. The queue holds 2,543 (2,016 of them storage) and the four
        mailboxes 556, of which 240 are the core registers that keep ingress entries at line rate. Each path holds about 430 flip-flops besides
        its delay line, against an allocation of 320.
    * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
