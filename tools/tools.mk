@@ -26,9 +26,13 @@ VERILATE_RANDOM_RUN  ?= +verilator+rand+reset+2 +verilator+seed+{seed}
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# Latches are intended only in the register file and its clock gates.
+ELAB_LATCH_MODULES ?= agr_ram agr_clock_gate
+
 elab:
 	$(PYTHON) tools/elab.py --synth "$(SYNTH)" --top $(TOP) \
-	  --file-list $(RTL_LIST) --out $(BUILD)/elab
+	  --file-list $(RTL_LIST) --out $(BUILD)/elab \
+	  $(addprefix --latch-module ,$(ELAB_LATCH_MODULES))
 
 # ----------------------------------------------------------------------------
 # Synthesis
