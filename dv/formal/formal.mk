@@ -11,6 +11,9 @@ FORMAL_PROOFS := path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes \
                  tsq-prove tsq-prove_odd tsq-cover
 FORMAL_RUNS   := $(addprefix formal-,$(FORMAL_PROOFS))
 
+# The queue proofs (tsq.sby) read agr_fv_ram_model.sv, a flip-flop model of the
+# register file behind agr_ram, in place of the shipped latch array.
+
 # kind of each proof, as set in its .sby task
 FORMAL_KIND_path_ctrl-egress        := unbounded proof (PDR)
 FORMAL_KIND_path_ctrl-ingress       := unbounded proof (PDR)
