@@ -11,6 +11,7 @@ set input_min      50
 set output_max     512
 set output_min     20
 set clock_margin   20
+set gate_margin    20
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -100,3 +101,14 @@ for {set port 0} {$port < $num_ports} {incr port} {
   output_timing $clock [port_slice o_rx_mac_data $port 64]
   output_timing $clock [port_slice o_rx_mac_ctrl $port 8]
 }
+
+# ----------------------------------------------------------------------------
+# Register file clock gates
+# ----------------------------------------------------------------------------
+# Each row of the queue's register file is clocked through a latch and an AND
+# gate rather than a library gate cell, so the enable at the AND gate gets the
+# setup and hold margin that such a cell would hold itself. The gated clocks
+# follow the core clock through these gates and need no clocks of their own.
+# The enable latches borrow time from the high phase by design and give it
+# back at this check, half a cycle after the enable is launched.
+set_clock_gating_check -setup $gate_margin -hold $gate_margin

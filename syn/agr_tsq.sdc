@@ -11,6 +11,7 @@ set input_min    50
 set output_max   512
 set output_min   20
 set clock_margin 20
+set gate_margin  20
 
 # ----------------------------------------------------------------------------
 # Clock and ports
@@ -29,3 +30,14 @@ set_input_delay -max 100 -clock core_clk [get_ports {i_tod* i_res* i_epoch*}]
 set_input_delay -max 150 -clock core_clk [get_ports {i_rx_valid* i_rx_tag* i_rx_corr* i_rx_epoch*}]
 set_output_delay -max $output_max -clock core_clk [all_outputs]
 set_output_delay -min $output_min -clock core_clk [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Register file clock gates
+# ----------------------------------------------------------------------------
+# Each row of the queue's register file is clocked through a latch and an AND
+# gate rather than a library gate cell, so the enable at the AND gate gets the
+# setup and hold margin that such a cell would hold itself. The gated clocks
+# follow the core clock through these gates and need no clocks of their own.
+# The enable latches borrow time from the high phase by design and give it
+# back at this check, half a cycle after the enable is launched.
+set_clock_gating_check -setup $gate_margin -hold $gate_margin
