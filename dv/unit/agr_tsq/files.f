@@ -1,6 +1,7 @@
 +incdir+dv/unit/common
 rtl/agr_pkg.sv
 rtl/agr_sync.sv
+rtl/agr_clock_gate.sv
 rtl/agr_ram.sv
 rtl/agr_tsq_mailbox.sv
 rtl/agr_tsq.sv
