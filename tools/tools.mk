@@ -37,6 +37,9 @@ elab:
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
+# Parameters of the top for one build, such as TSQ_DEPTH=8.
+SYNTH_PARAMS ?=
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	@for lib in $(SLOW_LIBS); do \
@@ -44,7 +47,7 @@ synth:
 	done
 	$(SYNTH) tools/synth.tcl top=$(TOP) list=$(RTL_LIST) sdc=$(SDC) \
 	  out=$(BUILD)/synth "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE)" \
-	  "keep=$(SYNTH_BLOCKS)" threads=$(NPROC) \
+	  "keep=$(SYNTH_BLOCKS)" "params=$(SYNTH_PARAMS)" threads=$(NPROC) \
 	  > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(PYTHON) tools/synth_report.py $(BUILD)/synth/cells.txt --top $(TOP) \
