@@ -66,31 +66,12 @@ module agr_edit
   // Local types and constants
   // ==========================================================================
   localparam int BYTE_W = 8;
-  localparam int FCS_BYTES = 4;
-  localparam int FLAGS_BYTES = 2;
   localparam int LINE_STAGES = 4;
-  localparam int WIN_LANES = 4 * LANES;
-  localparam int POS_W = 9;
-  localparam int QPOS_W = 5;
-  localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
   localparam int AGE_W = 3;
   localparam int TOD_READY_AGE = 4;
 
   typedef logic [LANES-1:0] lanes_t;
-  typedef logic [WIN_LANES-1:0] window_t;
-  typedef logic [POS_W-1:0] pos_t;
-  typedef logic [QPOS_W-1:0] qpos_t;
   typedef logic [AGE_W-1:0] age_t;
-
-  // field spans counted from the first edited byte, through four bytes past
-  // the field end (the shortest FCS that can follow it)
-  localparam qpos_t HDR_TO_CORR_END = qpos_t'(PTP_CORR + PTP_CORR_BYTES - 1 + FCS_BYTES - PTP_FLAGS);
-  localparam qpos_t HDR_TO_FLAGS_END = qpos_t'(FLAGS_BYTES - 1 + FCS_BYTES);
-  localparam qpos_t CORR_SPAN = qpos_t'(PTP_CORR_BYTES - 1 + FCS_BYTES);
-  localparam qpos_t ORIGIN_SPAN = qpos_t'(PTP_ORIGIN_BYTES - 1 + FCS_BYTES);
-  localparam qpos_t TRAILER_SPAN = qpos_t'(1 + FCS_BYTES);
-  localparam qpos_t NEXT_WORD = qpos_t'(LANES);
-  localparam logic [BYTE_W-1:0] TWO_STEP_MASK = BYTE_W'(1) << TWO_STEP_BIT;
 
   function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
     logic [DATA_W-1:0] swapped;
@@ -100,18 +81,6 @@ module agr_edit
     return swapped;
   endfunction
 
-  function automatic window_t span_mask(qpos_t first, qpos_t last);
-    return (window_t'('1) << first) & (window_t'('1) >> (QPOS_W'(WIN_LANES - 1) - last));
-  endfunction
-
-  function automatic lanes_t lanes_from(logic [2:0] first);
-    return lanes_t'('1) << first;
-  endfunction
-
-  function automatic lanes_t lanes_below(logic [3:0] limit);
-    return lanes_t'((9'd1 << limit) - 9'd1);
-  endfunction
-
   gmii_word_t word_r2;
   gmii_word_t word_r4;
   gmii_word_t word_r5;
@@ -119,6 +88,7 @@ module agr_edit
   assign word_r2 = i_line[2];
   assign word_r4 = i_line[4];
   assign word_r5 = i_line[5];
+
 
   // ==========================================================================
   // Starts in the line
@@ -301,11 +271,10 @@ module agr_edit
   logic want_insert;
   logic class_ok;
   logic class_udp;
-  logic csum_lead;
+  logic [2:0] corr_lane;
   logic refused;
   logic corr_en;
   logic insert_en;
-  logic edit_en;
 
   always_comb begin
     // insert is egress only and reads as pass on ingress
@@ -316,139 +285,15 @@ module agr_edit
     want_corr = op_time || lead_action.asym;
     want_insert = !INGRESS && (lead_op == OP_INSERT);
     class_udp = (lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6);
-    csum_lead = (lead_desc.cls == CLASS_IPV4) && !lead_desc.csum_zero;
     class_ok     = (lead_desc.cls == CLASS_L2) || (lead_desc.cls == CLASS_IPV4) ||
         ((lead_desc.cls == CLASS_IPV6) && lead_desc.trailer);
     refused      = !lead_set_ok || lead_desc.malformed ||
         ((op_time || lead_action.enqueue) && !lead_time_ok);
     corr_en = lead_cand && class_ok && want_corr && !refused;
     insert_en = lead_cand && class_ok && want_insert && !refused;
-    edit_en = corr_en || insert_en;
+    corr_lane = lead_desc.ptp_off[2:0];
   end
 
-  // ==========================================================================
-  // Field positions
-  // ==========================================================================
-  pos_t        flags_pos;
-  pos_t        origin_pos;
-  pos_t        corr_last_pos;
-  widx_t       flags_widx;
-  widx_t       corr_widx;
-  widx_t       corr_last_widx;
-  widx_t       origin_widx;
-  widx_t       check_widx;
-  logic  [2:0] flags_lane;
-  logic  [2:0] corr_lane;
-  logic  [2:0] origin_lane;
-  loff_t       csum_second;
-
-  always_comb begin
-    flags_pos      = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_FLAGS);
-    origin_pos     = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_ORIGIN);
-    corr_last_pos  = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_CORR + PTP_CORR_BYTES - 1);
-    flags_widx     = widx_t'(flags_pos[POS_W-1:3]);
-    corr_widx      = widx_t'(lead_desc.ptp_off[7:3]) + widx_t'(PTP_CORR / LANES);
-    corr_last_widx = widx_t'(corr_last_pos[POS_W-1:3]);
-    origin_widx    = widx_t'(origin_pos[POS_W-1:3]);
-    flags_lane     = flags_pos[2:0];
-    corr_lane      = lead_desc.ptp_off[2:0];
-    origin_lane    = origin_pos[2:0];
-    csum_second    = lead_desc.csum_off + 1'b1;
-    // the IPv4 checksum leaves one word ahead of the flags and is checked there
-    check_widx     = csum_lead ? flags_widx - 1'b1 : flags_widx;
-  end
-
-  // ==========================================================================
-  // Field checks
-  // ==========================================================================
-  // A field is written only if it and the four bytes after it are data in the
-  // line, and a failed check stops that field and every later one. A non-zero
-  // IPv4 checksum reads the old flags and correctionField, so their span is
-  // checked from the checksum word, one word ahead (R5..R2), whatever the
-  // action writes.
-  window_t window_ctrl;
-  window_t head_mask;
-  logic    head_en;
-  logic    corr_check_en;
-  logic    at_check;
-  logic    at_flags;
-  logic    at_corr;
-  logic    at_corr_next;
-  logic    at_origin;
-  logic    at_origin_next;
-  logic    head_ok;
-  logic    corr_ok;
-  logic    origin_ok;
-  logic    head_fail;
-  logic    corr_fail;
-  logic    origin_fail;
-  logic    at_trailer;
-  logic    trailer_short;
-  logic    trailer_ok;
-  logic    trailer_fail;
-  logic    stop_r;
-  logic    stop_now;
-  logic    stopped;
-  logic    head_pass_r;
-  logic    head_pass;
-  logic    corr_pass_r;
-  logic    corr_pass;
-  logic    corr_go;
-  logic    origin_pass_r;
-  logic    origin_pass;
-
-  assign window_ctrl = {word_r2.ctrl, i_line[3].ctrl, word_r4.ctrl, word_r5.ctrl};
-  assign head_en = csum_lead ? edit_en : insert_en;
-  assign corr_check_en = corr_en && !csum_lead;
-
-  // checksum, then flags through four bytes past correctionField
-  always_comb begin
-    if (csum_lead) begin
-      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + 1'b1) | span_mask(
-          NEXT_WORD + qpos_t'(flags_lane), NEXT_WORD + qpos_t'(flags_lane) + HDR_TO_CORR_END);
-    end else begin
-      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + HDR_TO_FLAGS_END);
-    end
-  end
-
-  assign at_check = i_out_data && (i_out_widx == check_widx);
-  assign at_flags = i_out_data && (i_out_widx == flags_widx);
-  assign at_corr = i_out_data && (i_out_widx == corr_widx);
-  assign at_corr_next = i_out_data && (i_out_widx == corr_widx + 1'b1) && (corr_lane != '0);
-  assign at_origin = i_out_data && (i_out_widx == origin_widx);
-  assign at_origin_next = i_out_data && (i_out_widx == origin_widx + 1'b1);
-  assign at_trailer = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
-
-  assign head_ok = lead_long && ((window_ctrl & head_mask) == '0);
-  assign corr_ok = lead_long && ((window_ctrl & span_mask(
-      qpos_t'(corr_lane), qpos_t'(corr_lane) + CORR_SPAN
-  )) == '0);
-  assign origin_ok = lead_long && ((window_ctrl & span_mask(
-      qpos_t'(origin_lane), qpos_t'(origin_lane) + ORIGIN_SPAN
-  )) == '0);
-
-  assign head_fail = !stop_r && head_en && at_check && !head_pass_r && !head_ok;
-  assign corr_fail = !stop_r && !head_fail && corr_check_en && at_corr && !corr_pass_r && !corr_ok;
-  assign origin_fail = !stop_r && insert_en && at_origin && !origin_pass_r && !origin_ok;
-
-  // The IPv6 trailer is the last field and is checked as its first byte
-  // leaves. A frame that ends in an earlier word never reaches that check, so
-  // its terminate word fails the trailer instead.
-  assign trailer_short = i_out_data && i_out_term && (i_out_widx < lead_desc.csum_off[LOFF_W-1:3]);
-  assign trailer_ok = lead_long && ((window_ctrl & span_mask(
-      qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
-  )) == '0);
-  assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) &&
-      ((at_trailer && !trailer_ok) || trailer_short);
-
-  assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
-  assign stopped = stop_r || stop_now;
-
-  assign head_pass = !stop_r && (head_pass_r || (head_en && at_check && head_ok));
-  assign corr_pass = !stop_r && !head_fail && (!head_en || head_pass) &&
-      (corr_pass_r || (corr_check_en && at_corr && corr_ok));
-  assign corr_go = csum_lead ? head_pass : corr_pass;
-  assign origin_pass = !stop_r && (origin_pass_r || (insert_en && at_origin && origin_ok));
 
   // ==========================================================================
   // Correction add
@@ -468,9 +313,6 @@ module agr_edit
   corr_t              carry_2;
   corr_t              corr_sum;
   logic               asym_neg;
-  logic               compute_l2;
-  logic               compute_udp;
-  logic               corr_loaded_r;
 
   // The action and field place are taken a cycle late, since they settle at
   // the end of the frame decode. They hold for the frame by the first add.
@@ -528,146 +370,55 @@ module agr_edit
     corr_sum = sum_2 + carry_2 + CORR_W'(add_sub_r);
   end
 
-  // L2 adds as the first correction word leaves R5. UDP adds when the last
-  // correction byte is in R1, so the checksum unit has the value in time.
-  assign compute_l2 = corr_en && !class_udp && at_corr && corr_pass;
-  assign compute_udp = corr_en && class_udp && !stopped && i_out_data &&
-      (i_out_widx == corr_last_widx - widx_t'(LINE_STAGES));
 
-  assign o_corr_load = compute_l2 || compute_udp;
+  // ==========================================================================
+  // Field checks and placement
+  // ==========================================================================
+  logic stopped;
+  logic wrote_now;
+  logic corr_done_now;
+  logic insert_done_now;
+  logic origin_nonzero_now;
+
+  agr_place u_place (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_line          (i_line),
+      .i_out_sof       (i_out_sof),
+      .i_out_data      (i_out_data),
+      .i_out_widx      (i_out_widx),
+      .i_out_term      (i_out_term),
+      .i_desc          (lead_desc),
+      .i_open          (lead_open_r),
+      .i_long          (lead_long),
+      .i_corr_en       (corr_en),
+      .i_insert_en     (insert_en),
+      .i_corr_sum      (corr_sum),
+      .i_corr_held     (i_corr_held),
+      .i_tod_op        (i_tod_op),
+      .i_csum_write    (i_csum_write),
+      .i_csum_value    (i_csum_value),
+      .o_edit          (o_edit),
+      .o_edit_mask     (o_edit_mask),
+      .o_direct        (o_direct),
+      .o_direct_mask   (o_direct_mask),
+      .o_corr_load     (o_corr_load),
+      .o_stopped       (stopped),
+      .o_wrote         (wrote_now),
+      .o_corr_done     (corr_done_now),
+      .o_insert_done   (insert_done_now),
+      .o_origin_nonzero(origin_nonzero_now),
+      .o_origin_pulse  (o_origin_nonzero),
+      .o_corr_write    (o_corr_write)
+  );
+
   assign o_corr_value = corr_sum;
 
-  // ==========================================================================
-  // Placement
-  // ==========================================================================
-  logic   [  DATA_W-1:0] corr_source;
-  logic   [  DATA_W-1:0] corr_lanes;
-  logic   [  DATA_W-1:0] direct_source;
-  lanes_t                direct_mask;
-  logic   [ORIGIN_W-1:0] origin_value;
-  logic   [2*DATA_W-1:0] origin_lanes;
-  logic                  place_corr;
-  logic                  place_corr_next;
-  logic                  place_flags;
-  logic                  place_origin;
-  logic                  place_origin_next;
-  logic                  place_csum;
-  logic                  csum_first_here;
-  logic                  csum_second_here;
-  lanes_t                corr_mask;
-  lanes_t                origin_mask;
-  lanes_t                csum_mask;
-
-  assign corr_source = swap_bytes(i_corr_held);
-  assign corr_lanes = DATA_W'({corr_source, corr_source} << (BYTE_W * corr_lane) >> DATA_W);
-
-  // The L2 sum of this cycle bypasses the FCS unit and joins R6 behind it,
-  // so the adder never feeds the FCS fold. It never shares a word with the
-  // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
-  // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
-  assign direct_source = swap_bytes(corr_sum);
-  assign direct_mask = (place_corr && compute_l2) ? corr_mask : '0;
-  assign o_direct = corr_lane[2] ? direct_source << (BYTE_W * 6) : direct_source << (BYTE_W * 2);
-  assign o_direct_mask = direct_mask;
-
-  assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
-
-  always_comb begin
-    origin_lanes = '0;
-    for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
-      origin_lanes[BYTE_W*index+:BYTE_W] = origin_value[ORIGIN_W-BYTE_W*(index+1)+:BYTE_W];
-    end
-    origin_lanes = origin_lanes << (BYTE_W * origin_lane);
-  end
-
-  assign place_corr = corr_en && corr_go && at_corr && (compute_l2 || corr_loaded_r);
-  assign place_corr_next = corr_en && !stop_r && at_corr_next && corr_loaded_r &&
-      (csum_lead ? head_pass_r : corr_pass_r);
-  assign place_flags = insert_en && head_pass && at_flags;
-  assign place_origin = insert_en && origin_pass && at_origin;
-  assign place_origin_next = insert_en && !stop_r && origin_pass_r && at_origin_next;
-
-  assign csum_first_here = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
-  assign csum_second_here = i_out_data && (i_out_widx == csum_second[LOFF_W-1:3]);
-  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped);
-
-  always_comb begin
-    csum_mask = '0;
-    if (csum_first_here) csum_mask[lead_desc.csum_off[2:0]] = 1'b1;
-    if (csum_second_here) csum_mask[csum_second[2:0]] = 1'b1;
-    csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
-
-    corr_mask = '0;
-    if (place_corr) corr_mask = lanes_from(corr_lane);
-    if (place_corr_next) corr_mask = lanes_below({1'b0, corr_lane});
-
-    origin_mask = '0;
-    if (place_origin) origin_mask = lanes_from(origin_lane);
-    if (place_origin_next) origin_mask = lanes_below({1'b0, origin_lane} + 4'd2);
-  end
-
-  always_comb begin
-    o_edit = word_r5;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (csum_mask[lane]) begin
-        o_edit.data[BYTE_W*lane+:BYTE_W] =
-            (csum_first_here && (lane == int'(lead_desc.csum_off[2:0]))) ?
-            i_csum_value[15:8] : i_csum_value[7:0];
-      end
-      if (corr_mask[lane] && !direct_mask[lane]) begin
-        o_edit.data[BYTE_W*lane+:BYTE_W] = corr_lanes[BYTE_W*lane+:BYTE_W];
-      end
-      if (origin_mask[lane]) begin
-        o_edit.data[BYTE_W*lane+:BYTE_W] =
-            place_origin ? origin_lanes[BYTE_W*lane+:BYTE_W] :
-            origin_lanes[DATA_W+BYTE_W*lane+:BYTE_W];
-      end
-    end
-    if (place_flags) begin
-      o_edit.data[BYTE_W*flags_lane+:BYTE_W] =
-          word_r5.data[BYTE_W*flags_lane+:BYTE_W] & ~TWO_STEP_MASK;
-    end
-  end
-
-  always_comb begin
-    o_edit_mask = csum_mask | corr_mask | origin_mask;
-    if (place_flags) o_edit_mask[flags_lane] = 1'b1;
-  end
 
   // ==========================================================================
   // Frame status
   // ==========================================================================
-  logic   wrote_r;
-  logic   wrote_now;
-  logic   corr_done_r;
-  logic   corr_done_now;
-  logic   insert_done_r;
-  logic   insert_done_now;
-  logic   origin_nonzero_r;
-  logic   origin_nonzero_now;
-  logic   origin_old_nonzero;
-  logic   ts_done_r;
-  logic   ipv4_insert;
-  lanes_t origin_old_lanes;
-
-  assign wrote_now = wrote_r || (o_edit_mask != '0);
-  assign corr_done_now = corr_done_r || (place_corr && (corr_lane == '0)) || place_corr_next;
-  assign insert_done_now = insert_done_r || place_origin_next;
-
-  // UDP/IPv4 insertion takes the old originTimestamp as zero in the checksum
-  assign ipv4_insert = lead_desc.cls == CLASS_IPV4;
-  assign origin_old_lanes = (place_origin || place_origin_next) ? origin_mask : '0;
-
-  always_comb begin
-    origin_old_nonzero = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (origin_old_lanes[lane] && (word_r5.data[BYTE_W*lane+:BYTE_W] != '0)) begin
-        origin_old_nonzero = 1'b1;
-      end
-    end
-  end
-
-  assign origin_nonzero_now = ipv4_insert && (origin_nonzero_r || origin_old_nonzero);
+  logic ts_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -676,15 +427,6 @@ module agr_edit
       lead_lost_r      <= 1'b0;
       lead_lost_cand_r <= 1'b0;
       lead_age_r       <= '0;
-      stop_r           <= 1'b0;
-      head_pass_r      <= 1'b0;
-      corr_pass_r      <= 1'b0;
-      origin_pass_r    <= 1'b0;
-      corr_loaded_r    <= 1'b0;
-      wrote_r          <= 1'b0;
-      corr_done_r      <= 1'b0;
-      insert_done_r    <= 1'b0;
-      origin_nonzero_r <= 1'b0;
       ts_done_r        <= 1'b0;
     end else if (i_out_sof) begin
       lead_open_r      <= 1'b1;
@@ -692,32 +434,15 @@ module agr_edit
       lead_lost_r      <= lost_line_r[LINE_STAGES+1];
       lead_lost_cand_r <= lost_cand_r[LINE_STAGES+1];
       lead_age_r       <= '0;
-      stop_r           <= 1'b0;
-      head_pass_r      <= 1'b0;
-      corr_pass_r      <= 1'b0;
-      origin_pass_r    <= 1'b0;
-      corr_loaded_r    <= 1'b0;
-      wrote_r          <= 1'b0;
-      corr_done_r      <= 1'b0;
-      insert_done_r    <= 1'b0;
-      origin_nonzero_r <= 1'b0;
       ts_done_r        <= 1'b0;
     end else begin
       if (lead_end) lead_open_r <= 1'b0;
       if (hand_off) lead_held_r <= 1'b1;
       if (lead_age_r != '1) lead_age_r <= lead_age_r + 1'b1;
-      stop_r           <= stopped;
-      head_pass_r      <= head_pass;
-      corr_pass_r      <= corr_pass;
-      origin_pass_r    <= origin_pass;
-      corr_loaded_r    <= corr_loaded_r || o_corr_load;
-      wrote_r          <= wrote_now;
-      corr_done_r      <= corr_done_now;
-      insert_done_r    <= insert_done_now;
-      origin_nonzero_r <= origin_nonzero_now;
-      ts_done_r        <= ts_done_r || o_ts_valid;
+      ts_done_r <= ts_done_r || o_ts_valid;
     end
   end
+
 
   // ==========================================================================
   // Counter events and error character
@@ -735,7 +460,6 @@ module agr_edit
   logic                       last_fcs_data;
   path_events_t               events_nxt;
   path_events_t               events_r;
-  logic                       origin_pulse_r;
 
   always_comb begin
     if (lead_lost_r) begin
@@ -796,16 +520,13 @@ module agr_edit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      events_r       <= '0;
-      origin_pulse_r <= 1'b0;
+      events_r <= '0;
     end else begin
-      events_r       <= events_nxt;
-      origin_pulse_r <= insert_en && place_origin_next && origin_nonzero_now;
+      events_r <= events_nxt;
     end
   end
 
   assign o_events = events_r;
-  assign o_origin_nonzero = origin_pulse_r;
 
   // ==========================================================================
   // Checksum unit requests
@@ -851,13 +572,12 @@ module agr_edit
   // ==========================================================================
   // Path checks
   // ==========================================================================
-  assign o_corr_write      = place_corr || place_corr_next;
   assign o_lead_superseded = lead_held_r;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_desc.domain, i_desc.seq_id, i_desc.csum_zero,
-      in_ts_done_r, lead_tag, corr_last_pos[2:0], origin_pos, flags_pos};
+  assign unused_inputs = ^{word_r2.ctrl, i_desc.domain, i_desc.seq_id, i_desc.csum_zero,
+      in_ts_done_r, lead_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -872,38 +592,17 @@ module agr_edit
   a_events_onehot :
   assert property ($onehot0(o_events));
 
-  // fields never land on control lanes
-  a_edit_on_data :
-  assert property ((o_edit_mask & word_r5.ctrl) == '0);
-
-  // edited fields do not overlap
-  a_fields_disjoint :
-  assert property ((corr_mask & origin_mask) == '0 && (corr_mask & csum_mask) == '0 &&
-                   (origin_mask & csum_mask) == '0);
-
   // the correction add reads operands that are complete
   if (!INGRESS) begin : g_egress_checks
     a_operands_ready :
     assert property (o_corr_load |-> lead_age_r >= age_t'(2));
   end
 
-  // the direct sum starts at lane 6 or 2
-  a_direct_lanes :
-  assert property (direct_mask != '0 |-> corr_lane[1:0] == 2'd2 && !class_udp);
-
   // the late action and field place match the current ones at the add
   a_add_settled :
   assert property (o_corr_load |-> add_time_r == op_time && add_sub_r == op_sub &&
                    add_asym_r == lead_action.asym && add_udp_r == class_udp &&
                    add_lane_r == corr_lane);
-
-  // the second correction word always follows a loaded value
-  a_corr_next_loaded :
-  assert property (place_corr_next |-> corr_loaded_r);
-
-  // checksum bytes go to UDP frames only
-  a_csum_udp :
-  assert property (csum_mask != '0 |-> class_udp && lead_open_r);
 
   // a lost frame is never edited
   a_lost_unedited :

@@ -5,6 +5,7 @@ rtl/agr_parse.sv
 rtl/agr_csum.sv
 rtl/agr_fcs.sv
 rtl/agr_tscalc.sv
+rtl/agr_place.sv
 rtl/agr_edit.sv
 rtl/agr_path.sv
 dv/formal/agr_fv_frame_map.sv

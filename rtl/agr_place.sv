@@ -1,0 +1,483 @@
+// ============================================================================
+// agr_place.sv: field checks and placement on the leaving word
+// ============================================================================
+module agr_place
+  import agr_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    // delay line
+    input  gmii_word_t [       5:1] i_line,
+    // R5 tracker
+    input  logic                    i_out_sof,
+    input  logic                    i_out_data,
+    input  widx_t                   i_out_widx,
+    input  logic                    i_out_term,
+    // leaving frame
+    input  frame_desc_t             i_desc,
+    input  logic                    i_open,
+    input  logic                    i_long,
+    input  logic                    i_corr_en,
+    input  logic                    i_insert_en,
+    // field values
+    input  corr_t                   i_corr_sum,
+    input  corr_t                   i_corr_held,
+    input  tod_ns_t                 i_tod_op,
+    input  logic                    i_csum_write,
+    input  logic       [      15:0] i_csum_value,
+    // edit word
+    output gmii_word_t              o_edit,
+    output logic       [ LANES-1:0] o_edit_mask,
+    output logic       [DATA_W-1:0] o_direct,
+    output logic       [ LANES-1:0] o_direct_mask,
+    // frame status
+    output logic                    o_corr_load,
+    output logic                    o_stopped,
+    output logic                    o_wrote,
+    output logic                    o_corr_done,
+    output logic                    o_insert_done,
+    output logic                    o_origin_nonzero,
+    output logic                    o_origin_pulse,
+    output logic                    o_corr_write
+);
+
+  // ==========================================================================
+  // Local types and constants
+  // ==========================================================================
+  localparam int BYTE_W = 8;
+  localparam int FCS_BYTES = 4;
+  localparam int FLAGS_BYTES = 2;
+  localparam int LINE_STAGES = 4;
+  localparam int WIN_LANES = 4 * LANES;
+  localparam int POS_W = 9;
+  localparam int QPOS_W = 5;
+  localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
+
+  typedef logic [LANES-1:0] lanes_t;
+  typedef logic [WIN_LANES-1:0] window_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [QPOS_W-1:0] qpos_t;
+
+  // field spans counted from the first edited byte, through four bytes past
+  // the field end (the shortest FCS that can follow it)
+  localparam qpos_t HDR_TO_CORR_END = qpos_t'(PTP_CORR + PTP_CORR_BYTES - 1 + FCS_BYTES - PTP_FLAGS);
+  localparam qpos_t HDR_TO_FLAGS_END = qpos_t'(FLAGS_BYTES - 1 + FCS_BYTES);
+  localparam qpos_t CORR_SPAN = qpos_t'(PTP_CORR_BYTES - 1 + FCS_BYTES);
+  localparam qpos_t ORIGIN_SPAN = qpos_t'(PTP_ORIGIN_BYTES - 1 + FCS_BYTES);
+  localparam qpos_t TRAILER_SPAN = qpos_t'(1 + FCS_BYTES);
+  localparam qpos_t NEXT_WORD = qpos_t'(LANES);
+  localparam logic [BYTE_W-1:0] TWO_STEP_MASK = BYTE_W'(1) << TWO_STEP_BIT;
+
+  function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
+    logic [DATA_W-1:0] swapped;
+    for (int lane = 0; lane < LANES; lane++) begin
+      swapped[DATA_W-BYTE_W*(lane+1)+:BYTE_W] = value[BYTE_W*lane+:BYTE_W];
+    end
+    return swapped;
+  endfunction
+
+  function automatic window_t span_mask(qpos_t first, qpos_t last);
+    return (window_t'('1) << first) & (window_t'('1) >> (QPOS_W'(WIN_LANES - 1) - last));
+  endfunction
+
+  function automatic lanes_t lanes_from(logic [2:0] first);
+    return lanes_t'('1) << first;
+  endfunction
+
+  function automatic lanes_t lanes_below(logic [3:0] limit);
+    return lanes_t'((9'd1 << limit) - 9'd1);
+  endfunction
+
+  gmii_word_t word_r2;
+  gmii_word_t word_r4;
+  gmii_word_t word_r5;
+
+  assign word_r2 = i_line[2];
+  assign word_r4 = i_line[4];
+  assign word_r5 = i_line[5];
+
+  // ==========================================================================
+  // Leaving frame
+  // ==========================================================================
+  frame_desc_t lead_desc;
+  logic        lead_long;
+  logic        corr_en;
+  logic        insert_en;
+  logic        edit_en;
+  logic        class_udp;
+  logic        csum_lead;
+
+  assign lead_desc = i_desc;
+  assign lead_long = i_long;
+  assign corr_en   = i_corr_en;
+  assign insert_en = i_insert_en;
+  assign edit_en   = corr_en || insert_en;
+  assign class_udp = (lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6);
+  assign csum_lead = (lead_desc.cls == CLASS_IPV4) && !lead_desc.csum_zero;
+
+  // ==========================================================================
+  // Field positions
+  // ==========================================================================
+  pos_t        flags_pos;
+  pos_t        origin_pos;
+  pos_t        corr_last_pos;
+  widx_t       flags_widx;
+  widx_t       corr_widx;
+  widx_t       corr_last_widx;
+  widx_t       origin_widx;
+  widx_t       check_widx;
+  logic  [2:0] flags_lane;
+  logic  [2:0] corr_lane;
+  logic  [2:0] origin_lane;
+  loff_t       csum_second;
+
+  always_comb begin
+    flags_pos      = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_FLAGS);
+    origin_pos     = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_ORIGIN);
+    corr_last_pos  = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_CORR + PTP_CORR_BYTES - 1);
+    flags_widx     = widx_t'(flags_pos[POS_W-1:3]);
+    corr_widx      = widx_t'(lead_desc.ptp_off[7:3]) + widx_t'(PTP_CORR / LANES);
+    corr_last_widx = widx_t'(corr_last_pos[POS_W-1:3]);
+    origin_widx    = widx_t'(origin_pos[POS_W-1:3]);
+    flags_lane     = flags_pos[2:0];
+    corr_lane      = lead_desc.ptp_off[2:0];
+    origin_lane    = origin_pos[2:0];
+    csum_second    = lead_desc.csum_off + 1'b1;
+    // the IPv4 checksum leaves one word ahead of the flags and is checked there
+    check_widx     = csum_lead ? flags_widx - 1'b1 : flags_widx;
+  end
+
+  // ==========================================================================
+  // Field checks
+  // ==========================================================================
+  // A field is written only if it and the four bytes after it are data in the
+  // line, and a failed check stops that field and every later one. A non-zero
+  // IPv4 checksum reads the old flags and correctionField, so their span is
+  // checked from the checksum word, one word ahead (R5..R2), whatever the
+  // action writes.
+  window_t window_ctrl;
+  window_t head_mask;
+  logic    head_en;
+  logic    corr_check_en;
+  logic    at_check;
+  logic    at_flags;
+  logic    at_corr;
+  logic    at_corr_next;
+  logic    at_origin;
+  logic    at_origin_next;
+  logic    head_ok;
+  logic    corr_ok;
+  logic    origin_ok;
+  logic    head_fail;
+  logic    corr_fail;
+  logic    origin_fail;
+  logic    at_trailer;
+  logic    trailer_short;
+  logic    trailer_ok;
+  logic    trailer_fail;
+  logic    stop_r;
+  logic    stop_now;
+  logic    stopped;
+  logic    head_pass_r;
+  logic    head_pass;
+  logic    corr_pass_r;
+  logic    corr_pass;
+  logic    corr_go;
+  logic    origin_pass_r;
+  logic    origin_pass;
+
+  assign window_ctrl = {word_r2.ctrl, i_line[3].ctrl, word_r4.ctrl, word_r5.ctrl};
+  assign head_en = csum_lead ? edit_en : insert_en;
+  assign corr_check_en = corr_en && !csum_lead;
+
+  // checksum, then flags through four bytes past correctionField
+  always_comb begin
+    if (csum_lead) begin
+      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + 1'b1) | span_mask(
+          NEXT_WORD + qpos_t'(flags_lane), NEXT_WORD + qpos_t'(flags_lane) + HDR_TO_CORR_END);
+    end else begin
+      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + HDR_TO_FLAGS_END);
+    end
+  end
+
+  assign at_check = i_out_data && (i_out_widx == check_widx);
+  assign at_flags = i_out_data && (i_out_widx == flags_widx);
+  assign at_corr = i_out_data && (i_out_widx == corr_widx);
+  assign at_corr_next = i_out_data && (i_out_widx == corr_widx + 1'b1) && (corr_lane != '0);
+  assign at_origin = i_out_data && (i_out_widx == origin_widx);
+  assign at_origin_next = i_out_data && (i_out_widx == origin_widx + 1'b1);
+  assign at_trailer = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
+
+  assign head_ok = lead_long && ((window_ctrl & head_mask) == '0);
+  assign corr_ok = lead_long && ((window_ctrl & span_mask(
+      qpos_t'(corr_lane), qpos_t'(corr_lane) + CORR_SPAN
+  )) == '0);
+  assign origin_ok = lead_long && ((window_ctrl & span_mask(
+      qpos_t'(origin_lane), qpos_t'(origin_lane) + ORIGIN_SPAN
+  )) == '0);
+
+  assign head_fail = !stop_r && head_en && at_check && !head_pass_r && !head_ok;
+  assign corr_fail = !stop_r && !head_fail && corr_check_en && at_corr && !corr_pass_r && !corr_ok;
+  assign origin_fail = !stop_r && insert_en && at_origin && !origin_pass_r && !origin_ok;
+
+  // The IPv6 trailer is the last field and is checked as its first byte
+  // leaves. A frame that ends in an earlier word never reaches that check, so
+  // its terminate word fails the trailer instead.
+  assign trailer_short = i_out_data && i_out_term && (i_out_widx < lead_desc.csum_off[LOFF_W-1:3]);
+  assign trailer_ok = lead_long && ((window_ctrl & span_mask(
+      qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
+  )) == '0);
+  assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) &&
+      ((at_trailer && !trailer_ok) || trailer_short);
+
+  assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
+  assign stopped = stop_r || stop_now;
+
+  assign head_pass = !stop_r && (head_pass_r || (head_en && at_check && head_ok));
+  assign corr_pass = !stop_r && !head_fail && (!head_en || head_pass) &&
+      (corr_pass_r || (corr_check_en && at_corr && corr_ok));
+  assign corr_go = csum_lead ? head_pass : corr_pass;
+  assign origin_pass = !stop_r && (origin_pass_r || (insert_en && at_origin && origin_ok));
+
+  // ==========================================================================
+  // Correction load
+  // ==========================================================================
+  logic compute_l2;
+  logic compute_udp;
+  logic corr_loaded_r;
+
+  // L2 adds as the first correction word leaves R5. UDP adds when the last
+  // correction byte is in R1, so the checksum unit has the value in time.
+  assign compute_l2 = corr_en && !class_udp && at_corr && corr_pass;
+  assign compute_udp = corr_en && class_udp && !stopped && i_out_data &&
+      (i_out_widx == corr_last_widx - widx_t'(LINE_STAGES));
+
+  assign o_corr_load = compute_l2 || compute_udp;
+
+  // ==========================================================================
+  // Placement
+  // ==========================================================================
+  logic   [  DATA_W-1:0] corr_source;
+  logic   [  DATA_W-1:0] corr_lanes;
+  logic   [  DATA_W-1:0] direct_source;
+  lanes_t                direct_mask;
+  logic   [ORIGIN_W-1:0] origin_value;
+  logic   [2*DATA_W-1:0] origin_lanes;
+  logic                  place_corr;
+  logic                  place_corr_next;
+  logic                  place_flags;
+  logic                  place_origin;
+  logic                  place_origin_next;
+  logic                  place_csum;
+  logic                  csum_first_here;
+  logic                  csum_second_here;
+  lanes_t                corr_mask;
+  lanes_t                origin_mask;
+  lanes_t                csum_mask;
+
+  assign corr_source = swap_bytes(i_corr_held);
+  assign corr_lanes = DATA_W'({corr_source, corr_source} << (BYTE_W * corr_lane) >> DATA_W);
+
+  // The L2 sum of this cycle bypasses the FCS unit and joins R6 behind it,
+  // so the adder never feeds the FCS fold. It never shares a word with the
+  // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
+  // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
+  assign direct_source = swap_bytes(i_corr_sum);
+  assign direct_mask = (place_corr && compute_l2) ? corr_mask : '0;
+  assign o_direct = corr_lane[2] ? direct_source << (BYTE_W * 6) : direct_source << (BYTE_W * 2);
+  assign o_direct_mask = direct_mask;
+
+  assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
+
+  always_comb begin
+    origin_lanes = '0;
+    for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
+      origin_lanes[BYTE_W*index+:BYTE_W] = origin_value[ORIGIN_W-BYTE_W*(index+1)+:BYTE_W];
+    end
+    origin_lanes = origin_lanes << (BYTE_W * origin_lane);
+  end
+
+  assign place_corr = corr_en && corr_go && at_corr && (compute_l2 || corr_loaded_r);
+  assign place_corr_next = corr_en && !stop_r && at_corr_next && corr_loaded_r &&
+      (csum_lead ? head_pass_r : corr_pass_r);
+  assign place_flags = insert_en && head_pass && at_flags;
+  assign place_origin = insert_en && origin_pass && at_origin;
+  assign place_origin_next = insert_en && !stop_r && origin_pass_r && at_origin_next;
+
+  assign csum_first_here = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
+  assign csum_second_here = i_out_data && (i_out_widx == csum_second[LOFF_W-1:3]);
+  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped);
+
+  always_comb begin
+    csum_mask = '0;
+    if (csum_first_here) csum_mask[lead_desc.csum_off[2:0]] = 1'b1;
+    if (csum_second_here) csum_mask[csum_second[2:0]] = 1'b1;
+    csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
+
+    corr_mask = '0;
+    if (place_corr) corr_mask = lanes_from(corr_lane);
+    if (place_corr_next) corr_mask = lanes_below({1'b0, corr_lane});
+
+    origin_mask = '0;
+    if (place_origin) origin_mask = lanes_from(origin_lane);
+    if (place_origin_next) origin_mask = lanes_below({1'b0, origin_lane} + 4'd2);
+  end
+
+  always_comb begin
+    o_edit = word_r5;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (csum_mask[lane]) begin
+        o_edit.data[BYTE_W*lane+:BYTE_W] =
+            (csum_first_here && (lane == int'(lead_desc.csum_off[2:0]))) ?
+            i_csum_value[15:8] : i_csum_value[7:0];
+      end
+      if (corr_mask[lane] && !direct_mask[lane]) begin
+        o_edit.data[BYTE_W*lane+:BYTE_W] = corr_lanes[BYTE_W*lane+:BYTE_W];
+      end
+      if (origin_mask[lane]) begin
+        o_edit.data[BYTE_W*lane+:BYTE_W] =
+            place_origin ? origin_lanes[BYTE_W*lane+:BYTE_W] :
+            origin_lanes[DATA_W+BYTE_W*lane+:BYTE_W];
+      end
+    end
+    if (place_flags) begin
+      o_edit.data[BYTE_W*flags_lane+:BYTE_W] =
+          word_r5.data[BYTE_W*flags_lane+:BYTE_W] & ~TWO_STEP_MASK;
+    end
+  end
+
+  always_comb begin
+    o_edit_mask = csum_mask | corr_mask | origin_mask;
+    if (place_flags) o_edit_mask[flags_lane] = 1'b1;
+  end
+
+  // ==========================================================================
+  // Frame status
+  // ==========================================================================
+  logic   wrote_r;
+  logic   wrote_now;
+  logic   corr_done_r;
+  logic   corr_done_now;
+  logic   insert_done_r;
+  logic   insert_done_now;
+  logic   origin_nonzero_r;
+  logic   origin_nonzero_now;
+  logic   origin_old_nonzero;
+  logic   ipv4_insert;
+  lanes_t origin_old_lanes;
+
+  assign wrote_now = wrote_r || (o_edit_mask != '0);
+  assign corr_done_now = corr_done_r || (place_corr && (corr_lane == '0)) || place_corr_next;
+  assign insert_done_now = insert_done_r || place_origin_next;
+
+  // UDP/IPv4 insertion takes the old originTimestamp as zero in the checksum
+  assign ipv4_insert = lead_desc.cls == CLASS_IPV4;
+  assign origin_old_lanes = (place_origin || place_origin_next) ? origin_mask : '0;
+
+  always_comb begin
+    origin_old_nonzero = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (origin_old_lanes[lane] && (word_r5.data[BYTE_W*lane+:BYTE_W] != '0)) begin
+        origin_old_nonzero = 1'b1;
+      end
+    end
+  end
+
+  assign origin_nonzero_now = ipv4_insert && (origin_nonzero_r || origin_old_nonzero);
+
+  logic origin_pulse_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_r           <= 1'b0;
+      head_pass_r      <= 1'b0;
+      corr_pass_r      <= 1'b0;
+      origin_pass_r    <= 1'b0;
+      corr_loaded_r    <= 1'b0;
+      wrote_r          <= 1'b0;
+      corr_done_r      <= 1'b0;
+      insert_done_r    <= 1'b0;
+      origin_nonzero_r <= 1'b0;
+    end else if (i_out_sof) begin
+      stop_r           <= 1'b0;
+      head_pass_r      <= 1'b0;
+      corr_pass_r      <= 1'b0;
+      origin_pass_r    <= 1'b0;
+      corr_loaded_r    <= 1'b0;
+      wrote_r          <= 1'b0;
+      corr_done_r      <= 1'b0;
+      insert_done_r    <= 1'b0;
+      origin_nonzero_r <= 1'b0;
+    end else begin
+      stop_r           <= stopped;
+      head_pass_r      <= head_pass;
+      corr_pass_r      <= corr_pass;
+      origin_pass_r    <= origin_pass;
+      corr_loaded_r    <= corr_loaded_r || o_corr_load;
+      wrote_r          <= wrote_now;
+      corr_done_r      <= corr_done_now;
+      insert_done_r    <= insert_done_now;
+      origin_nonzero_r <= origin_nonzero_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      origin_pulse_r <= 1'b0;
+    end else begin
+      origin_pulse_r <= insert_en && place_origin_next && origin_nonzero_now;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign o_stopped        = stopped;
+  assign o_wrote          = wrote_now;
+  assign o_corr_done      = corr_done_now;
+  assign o_insert_done    = insert_done_now;
+  assign o_origin_nonzero = origin_nonzero_now;
+  assign o_origin_pulse   = origin_pulse_r;
+  assign o_corr_write     = place_corr || place_corr_next;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{lead_desc, i_line[1], i_line[3].data, word_r2.data, word_r4.data,
+      corr_last_pos[2:0], origin_pos, flags_pos};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+  default disable iff (!i_rst_n);
+
+  // fields never land on control lanes
+  a_edit_on_data :
+  assert property ((o_edit_mask & word_r5.ctrl) == '0);
+
+  // edited fields do not overlap
+  a_fields_disjoint :
+  assert property ((corr_mask & origin_mask) == '0 && (corr_mask & csum_mask) == '0 &&
+                   (origin_mask & csum_mask) == '0);
+
+  // the direct sum starts at lane 6 or 2
+  a_direct_lanes :
+  assert property (direct_mask != '0 |-> corr_lane[1:0] == 2'd2 && !class_udp);
+
+  // the second correction word always follows a loaded value
+  a_corr_next_loaded :
+  assert property (place_corr_next |-> corr_loaded_r);
+
+  // checksum bytes go to open UDP frames only
+  a_csum_udp :
+  assert property (csum_mask != '0 |-> class_udp && i_open);
+
+  // a frame without an edit, a lost one among them, is never written
+  a_idle_unedited :
+  assert property (!edit_en |-> o_edit_mask == '0);
+`endif
+
+endmodule
