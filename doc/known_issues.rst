@@ -48,8 +48,7 @@ TSQ_PUSH, TSQ_DROP, STROBE_DISARM, LOCK_LOST, PPS and EVENT are never set.
        RX_LOCKED reads zero.
    * - Two-step timestamp queue
      - The QUEUE action bit pushes nothing. The queue registers read zero and TSQ_TAG answers as an empty
-       queue. The path's timestamp output still fires for some errored frames (runts with QUEUE set), which
-       the specification forbids, so it must be gated when the queue is built.
+       queue.
    * - 1PPS, strobe and event capture
      - o_pps and o_strobe are held low and i_event is ignored.
    * - Switch-fabric loop in the top-level testbench

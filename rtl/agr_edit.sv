@@ -24,7 +24,6 @@ module agr_edit
     // parser
     input  frame_desc_t                 i_desc,
     input  logic                        i_hdr_valid,
-    input  logic                        i_tag_valid,
     // settings and time
     input  path_settings_t              i_settings,
     input  logic                        i_settings_valid,
@@ -57,6 +56,8 @@ module agr_edit
     output logic                        o_origin_nonzero,
     output logic                        o_ts_valid,
     output frame_desc_t                 o_ts_desc,
+    output logic                        o_ts_older,
+    output logic                        o_hand_off,
     // path checks
     output logic                        o_corr_write,
     output logic                        o_lead_superseded
@@ -68,7 +69,6 @@ module agr_edit
   localparam int BYTE_W = 8;
   localparam int LINE_STAGES = 4;
   localparam int AGE_W = 3;
-  localparam int TOD_READY_AGE = 4;
 
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [AGE_W-1:0] age_t;
@@ -168,7 +168,6 @@ module agr_edit
   widx_t         long_widx;
   logic          in_long_now;
   logic          in_long_r;
-  logic          in_ts_done_r;
   action_t       in_action;
 
   // frame byte 63 has entered as data
@@ -192,7 +191,6 @@ module agr_edit
   // ==========================================================================
   frame_desc_t held_desc_r;
   logic        held_hdr_r;
-  logic        held_tag_r;
   logic        held_long_r;
   action_t     held_action_r;
   logic        held_set_ok_r;
@@ -205,10 +203,8 @@ module agr_edit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_hdr_r <= 1'b0;
-      held_tag_r <= 1'b0;
     end else if (hand_off) begin
       held_hdr_r <= i_hdr_valid;
-      held_tag_r <= i_tag_valid;
     end
   end
 
@@ -234,7 +230,6 @@ module agr_edit
 
   frame_desc_t lead_desc;
   logic        lead_hdr;
-  logic        lead_tag;
   logic        lead_long;
   action_t     lead_action;
   logic        lead_set_ok;
@@ -246,7 +241,6 @@ module agr_edit
   always_comb begin
     lead_desc = lead_held_r ? held_desc_r : i_desc;
     lead_hdr  = !lead_lost_r && (lead_held_r ? held_hdr_r : i_hdr_valid);
-    lead_tag  = !lead_lost_r && (lead_held_r ? held_tag_r : i_tag_valid);
     lead_long = lead_held_r ? held_long_r : (in_long_r || in_long_now);
     if (INGRESS && lead_held_r) begin
       lead_action  = held_action_r;
@@ -418,7 +412,6 @@ module agr_edit
   // ==========================================================================
   // Frame status
   // ==========================================================================
-  logic ts_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -427,19 +420,16 @@ module agr_edit
       lead_lost_r      <= 1'b0;
       lead_lost_cand_r <= 1'b0;
       lead_age_r       <= '0;
-      ts_done_r        <= 1'b0;
     end else if (i_out_sof) begin
       lead_open_r      <= 1'b1;
       lead_held_r      <= hand_off;
       lead_lost_r      <= lost_line_r[LINE_STAGES+1];
       lead_lost_cand_r <= lost_cand_r[LINE_STAGES+1];
       lead_age_r       <= '0;
-      ts_done_r        <= 1'b0;
     end else begin
       if (lead_end) lead_open_r <= 1'b0;
       if (hand_off) lead_held_r <= 1'b1;
       if (lead_age_r != '1) lead_age_r <= lead_age_r + 1'b1;
-      ts_done_r <= ts_done_r || o_ts_valid;
     end
   end
 
@@ -544,30 +534,23 @@ module agr_edit
   // ==========================================================================
   // Timestamp hand-off
   // ==========================================================================
-  if (INGRESS) begin : g_ts_in
-    // the frame on the input side, as soon as its tag is final
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        in_ts_done_r <= 1'b0;
-      end else if (i_in_sof) begin
-        in_ts_done_r <= 1'b0;
-      end else if (o_ts_valid) begin
-        in_ts_done_r <= 1'b1;
-      end
-    end
+  // The entry goes out with the frame's counter event. The descriptor of the
+  // leaving frame still holds in that cycle, because a newer start moves it
+  // to the held copy.
+  logic ts_valid_r;
 
-    // The cycle of the next start still shows this frame, so a tag that
-    // completes in the last data word is not lost.
-    assign o_ts_valid = !in_ts_done_r && i_tag_valid && in_cand && in_action.enqueue &&
-        set_ok_r && time_ok_r && !i_desc.malformed;
-    assign o_ts_desc = i_desc;
-  end else begin : g_ts_out
-    // the leaving frame, once the rounded time of day is ready
-    assign in_ts_done_r = 1'b0;
-    assign o_ts_valid = !ts_done_r && (lead_age_r >= age_t'(TOD_READY_AGE)) && lead_tag &&
-        lead_cand && lead_action.enqueue && lead_set_ok && !lead_desc.malformed;
-    assign o_ts_desc = lead_desc;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_valid_r <= 1'b0;
+    end else begin
+      ts_valid_r <= (events_nxt.edited || events_nxt.skipped) && lead_action.enqueue;
+    end
   end
+
+  assign o_ts_valid = ts_valid_r;
+  assign o_ts_desc  = lead_desc;
+  assign o_ts_older = lead_held_r;
+  assign o_hand_off = hand_off;
 
   // ==========================================================================
   // Path checks
@@ -576,8 +559,7 @@ module agr_edit
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{word_r2.ctrl, i_desc.domain, i_desc.seq_id, i_desc.csum_zero,
-      in_ts_done_r, lead_tag};
+  assign unused_inputs = ^{word_r2.ctrl, i_desc.csum_zero};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -591,6 +573,10 @@ module agr_edit
   // one event per frame, at most
   a_events_onehot :
   assert property ($onehot0(o_events));
+
+  // a queue entry only with an edited or skipped count
+  a_ts_counted :
+  assert property (o_ts_valid |-> o_events.edited || o_events.skipped);
 
   // the correction add reads operands that are complete
   if (!INGRESS) begin : g_egress_checks

@@ -13,7 +13,9 @@ module agr_path
     output gmii_word_t     o_word,
     input  hint_t          i_hint,
     input  corr_t          i_corr_time,
-    input  tod_t           i_tod,
+    // the ingress instance has no time of day
+    input  tod_t           i_tod = '0,
+    input  epoch_t         i_epoch,
     input  logic           i_time_valid,
     input  path_settings_t i_settings,
     input  logic           i_settings_valid,
@@ -22,7 +24,8 @@ module agr_path
     output logic           o_ts_valid,
     output frame_desc_t    o_ts_desc,
     output tod_ns_t        o_ts_tod,
-    output corr_t          o_ts_corr
+    output corr_t          o_ts_corr,
+    output epoch_t         o_ts_epoch
 );
 
   localparam int DEPTH = 6;
@@ -118,7 +121,10 @@ module agr_path
   // ==========================================================================
   frame_desc_t desc;
   logic        hdr_valid;
+  // the tag is complete by the frame end, when the queue takes it
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        tag_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   agr_parse #(
       .MAX_VLAN(MAX_VLAN)
@@ -145,6 +151,8 @@ module agr_path
   corr_t   op_a;
   corr_t   op_b;
   corr_t   corr_held;
+  logic    hand_off;
+  logic    ts_older;
   tod_ns_t tod_op;
   latency_t latency;
   latency_t held_latency;
@@ -168,7 +176,12 @@ module agr_path
       .o_op_a      (op_a),
       .o_op_b      (op_b),
       .o_corr_held (corr_held),
-      .o_tod_op    (tod_op)
+      .o_tod_op    (tod_op),
+      .i_epoch     (i_epoch),
+      .i_keep      (hand_off),
+      .i_older     (ts_older),
+      .o_ts_corr   (o_ts_corr),
+      .o_ts_epoch  (o_ts_epoch)
   );
 
   // ==========================================================================
@@ -207,7 +220,6 @@ module agr_path
       .i_out_term       (out_term),
       .i_desc           (desc),
       .i_hdr_valid      (hdr_valid),
-      .i_tag_valid      (tag_valid),
       .i_settings       (i_settings),
       .i_settings_valid (i_settings_valid),
       .i_time_valid     (i_time_valid),
@@ -235,6 +247,8 @@ module agr_path
       .o_origin_nonzero (o_origin_nonzero),
       .o_ts_valid       (o_ts_valid),
       .o_ts_desc        (o_ts_desc),
+      .o_ts_older       (ts_older),
+      .o_hand_off       (hand_off),
       .o_corr_write     (corr_write),
       .o_lead_superseded(lead_superseded)
   );
@@ -276,8 +290,7 @@ module agr_path
   // ==========================================================================
   // Timestamp outputs
   // ==========================================================================
-  assign o_ts_tod  = tod_op;
-  assign o_ts_corr = op_a + op_b;
+  assign o_ts_tod = tod_op;
 
   // ==========================================================================
   // Assertions

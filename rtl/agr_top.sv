@@ -150,10 +150,12 @@ module agr_top
     frame_desc_t    tx_ts_desc;
     tod_ns_t        tx_ts_tod;
     corr_t          tx_ts_corr;
+    epoch_t         tx_ts_epoch;
     logic           rx_ts_valid;
     frame_desc_t    rx_ts_desc;
     tod_ns_t        rx_ts_tod;
     corr_t          rx_ts_corr;
+    epoch_t         rx_ts_epoch;
     logic           rx_origin_nonzero;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -179,6 +181,7 @@ module agr_top
         .i_hint          (i_tx_pcs_hint[port]),
         .i_corr_time     (res),
         .i_tod           (tod),
+        .i_epoch         ('0),
         .i_time_valid    (1'b1),
         .i_settings      (tx_settings[port]),
         .i_settings_valid(1'b1),
@@ -187,7 +190,8 @@ module agr_top
         .o_ts_valid      (tx_ts_valid),
         .o_ts_desc       (tx_ts_desc),
         .o_ts_tod        (tx_ts_tod),
-        .o_ts_corr       (tx_ts_corr)
+        .o_ts_corr       (tx_ts_corr),
+        .o_ts_epoch      (tx_ts_epoch)
     );
 
     // ingress settings and counter crossing, receive clock
@@ -219,7 +223,7 @@ module agr_top
         .o_word          (rx_out),
         .i_hint          (i_rx_pcs_hint[port]),
         .i_corr_time     ('0),
-        .i_tod           ('0),
+        .i_epoch         ('0),
         .i_time_valid    (1'b0),
         .i_settings      (rx_settings),
         .i_settings_valid(rx_settings_valid),
@@ -228,7 +232,8 @@ module agr_top
         .o_ts_valid      (rx_ts_valid),
         .o_ts_desc       (rx_ts_desc),
         .o_ts_tod        (rx_ts_tod),
-        .o_ts_corr       (rx_ts_corr)
+        .o_ts_corr       (rx_ts_corr),
+        .o_ts_epoch      (rx_ts_epoch)
     );
   end
 

@@ -18,7 +18,12 @@ module agr_tscalc
     output corr_t    o_op_a,
     output corr_t    o_op_b,
     output corr_t    o_corr_held,
-    output tod_ns_t  o_tod_op
+    output tod_ns_t  o_tod_op,
+    input  epoch_t   i_epoch,
+    input  logic     i_keep,
+    input  logic     i_older,
+    output corr_t    o_ts_corr,
+    output epoch_t   o_ts_epoch
 );
 
   // fraction kept in 2^-16 ns, since the latency and hint have no finer bits
@@ -166,6 +171,45 @@ module agr_tscalc
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_frac;
     assign unused_frac = ^i_tod.frac[FRAC_HI_W-1:0];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // ==========================================================================
+  // Queue operands
+  // ==========================================================================
+  // An ingress frame can still be leaving when the next one is sampled, so the
+  // queue's share of its operand moves aside when a newer start enters.
+  localparam int TS_LSB = 8;
+  localparam int TS_W = 32;
+
+  epoch_t epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sample) begin
+      epoch_r <= i_epoch;
+    end
+  end
+
+  if (INGRESS) begin : g_ts_held
+    logic   [TS_W-1:0] ts_corr_r;
+    epoch_t            ts_epoch_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_keep) begin
+        ts_corr_r  <= op_a_r[TS_LSB+:TS_W];
+        ts_epoch_r <= epoch_r;
+      end
+    end
+
+    assign o_ts_corr = CORR_W'(i_older ? ts_corr_r : op_a_r[TS_LSB+:TS_W]) << TS_LSB;
+    assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
+  end else begin : g_ts_egress
+    assign o_ts_corr  = '0;
+    assign o_ts_epoch = epoch_r;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_ts;
+    assign unused_ts = ^{i_keep, i_older};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 

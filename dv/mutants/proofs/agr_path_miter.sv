@@ -15,6 +15,7 @@ module agr_path_miter
     input hint_t          i_hint,
     input corr_t          i_corr_time,
     input tod_t           i_tod,
+    input epoch_t         i_epoch,
     input logic           i_time_valid,
     input path_settings_t i_settings,
     input logic           i_settings_valid
@@ -30,6 +31,7 @@ module agr_path_miter
   frame_desc_t  gold_ts_desc;
   tod_ns_t      gold_ts_tod;
   corr_t        gold_ts_corr;
+  epoch_t       gold_ts_epoch;
   gmii_word_t   gate_word;
   path_events_t gate_events;
   logic         gate_origin_nonzero;
@@ -37,6 +39,7 @@ module agr_path_miter
   frame_desc_t  gate_ts_desc;
   tod_ns_t      gate_ts_tod;
   corr_t        gate_ts_corr;
+  epoch_t       gate_ts_epoch;
 
   agr_path #(
       .INGRESS (INGRESS),
@@ -49,6 +52,7 @@ module agr_path_miter
       .i_hint          (i_hint),
       .i_corr_time     (i_corr_time),
       .i_tod           (i_tod),
+      .i_epoch         (i_epoch),
       .i_time_valid    (i_time_valid),
       .i_settings      (i_settings),
       .i_settings_valid(i_settings_valid),
@@ -57,7 +61,8 @@ module agr_path_miter
       .o_ts_valid      (gold_ts_valid),
       .o_ts_desc       (gold_ts_desc),
       .o_ts_tod        (gold_ts_tod),
-      .o_ts_corr       (gold_ts_corr)
+      .o_ts_corr       (gold_ts_corr),
+      .o_ts_epoch      (gold_ts_epoch)
   );
 
   gate_agr_path #(
@@ -71,6 +76,7 @@ module agr_path_miter
       .i_hint          (i_hint),
       .i_corr_time     (i_corr_time),
       .i_tod           (i_tod),
+      .i_epoch         (i_epoch),
       .i_time_valid    (i_time_valid),
       .i_settings      (i_settings),
       .i_settings_valid(i_settings_valid),
@@ -79,7 +85,8 @@ module agr_path_miter
       .o_ts_valid      (gate_ts_valid),
       .o_ts_desc       (gate_ts_desc),
       .o_ts_tod        (gate_ts_tod),
-      .o_ts_corr       (gate_ts_corr)
+      .o_ts_corr       (gate_ts_corr),
+      .o_ts_epoch      (gate_ts_epoch)
   );
 
   // ==========================================================================
@@ -118,6 +125,7 @@ module agr_path_miter
       `AGR_TIE(u_fcs.mask_r)
       `AGR_TIE(u_tscalc.op_a_r)
       `AGR_TIE(u_tscalc.hint_r)
+      `AGR_TIE(u_tscalc.epoch_r)
     end
   end
 
@@ -125,6 +133,8 @@ module agr_path_miter
     always_comb begin
       if (tie_r) begin
         `AGR_TIE(u_tscalc.g_held.held_r)
+        `AGR_TIE(u_tscalc.g_ts_held.ts_corr_r)
+        `AGR_TIE(u_tscalc.g_ts_held.ts_epoch_r)
       end
     end
   end else begin : g_tie_egress
@@ -149,6 +159,7 @@ module agr_path_miter
       assert (gold_ts_desc == gate_ts_desc);
       assert (gold_ts_tod == gate_ts_tod);
       assert (gold_ts_corr == gate_ts_corr);
+      assert (gold_ts_epoch == gate_ts_epoch);
     end
   end
 

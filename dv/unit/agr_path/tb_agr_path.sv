@@ -67,6 +67,11 @@ module tb_agr_path;
     return sum[15:0];
   endfunction
 
+  // the step epoch changes every 29 cycles
+  function automatic epoch_t epoch_at(int when);
+    return epoch_t'(when / 29);
+  endfunction
+
   function automatic corr_t res_at(int when);
     return RES_START + RES_STEP * longint'(when);
   endfunction
@@ -176,6 +181,12 @@ module tb_agr_path;
     bit                            exp_ts_short       [$];
     tod_ns_t                       exp_ts_tod         [$];
     corr_t                         exp_ts_corr        [$];
+    epoch_t                        exp_ts_epoch       [$];
+    byte unsigned                  exp_ts_domain      [$];
+    bit                            exp_ts_no_domain   [$];
+    int                            exp_ts_type        [$];
+    bit                            exp_event_ts       [$];
+    int                            count_queued;
     int                            frames;
     int                            lost_next;
     int                            count_errored;
@@ -214,6 +225,7 @@ module tb_agr_path;
       count_unterminated = 0;
       count_trailer      = 0;
       count_trailer_cut  = 0;
+      count_queued       = 0;
       lane               = 0;
     endfunction
 
@@ -646,14 +658,22 @@ module tb_agr_path;
       count_unterminated += frame.no_term && (event_exp != '0);
       if (origin_nonzero) exp_origin_nonzero++;
 
-      // queue entries
-      // the tag of a frame that ends ahead of sequenceId is not specified
-      if (cand && !lost && action.enqueue && settings_valid && !malformed &&
-          (!ingress || time_valid)) begin
+      // Queue entries go with the counter event of an edited or skipped
+      // frame whose action has QUEUE. The tag of a frame that ends ahead of
+      // sequenceId is not specified.
+      if (event_exp != '0) begin
+        exp_event_ts.push_back((event_exp.edited || event_exp.skipped) && action.enqueue);
+      end
+      if ((event_exp.edited || event_exp.skipped) && action.enqueue) begin
         exp_ts_short.push_back(length <= ptp + 31);
         exp_ts_seq.push_back((length > ptp + 31) ? {old_bytes[ptp+30], old_bytes[ptp+31]} : 16'h0);
         exp_ts_tod.push_back(tod_op);
         exp_ts_corr.push_back(operand);
+        exp_ts_epoch.push_back(epoch_at(sample));
+        exp_ts_no_domain.push_back(length <= ptp + PTP_DOMAIN);
+        exp_ts_domain.push_back(frame.domain);
+        exp_ts_type.push_back(frame.msg_type);
+        count_queued++;
       end
 
       // line bytes
@@ -707,6 +727,7 @@ module tb_agr_path;
   frame_desc_t    tx_ts_desc;
   tod_ns_t        tx_ts_tod;
   corr_t          tx_ts_corr;
+  epoch_t         tx_ts_epoch;
 
   gmii_word_t     rx_in;
   gmii_word_t     rx_out;
@@ -720,9 +741,11 @@ module tb_agr_path;
   frame_desc_t    rx_ts_desc;
   tod_ns_t        rx_ts_tod;
   corr_t          rx_ts_corr;
+  epoch_t         rx_ts_epoch;
 
   corr_t          res_now;
   tod_t           tod_now;
+  epoch_t         epoch_now;
 
   agr_path #(
       .INGRESS (1'b0),
@@ -735,6 +758,7 @@ module tb_agr_path;
       .i_hint          (tx_hint),
       .i_corr_time     (res_now),
       .i_tod           (tod_now),
+      .i_epoch         (epoch_now),
       .i_time_valid    (tx_time_valid),
       .i_settings      (tx_settings),
       .i_settings_valid(tx_settings_valid),
@@ -743,7 +767,8 @@ module tb_agr_path;
       .o_ts_valid      (tx_ts_valid),
       .o_ts_desc       (tx_ts_desc),
       .o_ts_tod        (tx_ts_tod),
-      .o_ts_corr       (tx_ts_corr)
+      .o_ts_corr       (tx_ts_corr),
+      .o_ts_epoch      (tx_ts_epoch)
   );
 
   agr_path #(
@@ -756,7 +781,7 @@ module tb_agr_path;
       .o_word          (rx_out),
       .i_hint          (rx_hint),
       .i_corr_time     (res_now),
-      .i_tod           ('0),
+      .i_epoch         (epoch_now),
       .i_time_valid    (rx_time_valid),
       .i_settings      (rx_settings),
       .i_settings_valid(rx_settings_valid),
@@ -765,7 +790,8 @@ module tb_agr_path;
       .o_ts_valid      (rx_ts_valid),
       .o_ts_desc       (rx_ts_desc),
       .o_ts_tod        (rx_ts_tod),
-      .o_ts_corr       (rx_ts_corr)
+      .o_ts_corr       (rx_ts_corr),
+      .o_ts_epoch      (rx_ts_epoch)
   );
 
   initial clk = 1'b0;
@@ -1282,6 +1308,35 @@ module tb_agr_path;
     next.kind     = KIND_OTHER;
     rx.send_displaced(frame, next);
 
+    // Queued frames followed closely by a runt and a start that displaces it,
+    // so two newer samples come before the queued frame's entry. A queued
+    // frame ended by a start and a displaced queued runt offer no entry.
+    for (int index = 0; index < 2; index++) begin
+      frame          = frame_default();
+      frame.lane4    = index[0];
+      frame.gap      = 1;
+      rx.send(frame);
+      frame          = frame_default();
+      frame.cut_len  = 6;
+      frame.gap      = 1;
+      next           = frame_default();
+      next.msg_type  = 3;
+      rx.send_displaced(frame, next);
+    end
+    frame         = frame_default();
+    frame.no_term = 1'b1;
+    rx.send(frame);
+    frame     = frame_default();
+    frame.gap = 3;
+    rx.send(frame);
+    frame         = frame_default();
+    frame.min_len = 0;
+    frame.msg_len = 4;
+    frame.gap     = 1;
+    next          = frame_default();
+    next.kind     = KIND_OTHER;
+    rx.send_displaced(frame, next);
+
     // IPv6 trailers, and trailers past the frame end with a frame right after
     send_trailers(rx, 0);
     send_spills(rx);
@@ -1352,26 +1407,39 @@ module tb_agr_path;
     end
   endtask
 
+  // A queue entry is offered exactly with the counter event of a frame that
+  // expects one, and never without an event.
   task automatic check_events(path_stream stream, path_events_t seen, logic nonzero,
-                              ref int origin_count);
+                              logic ts_valid, ref int origin_count);
     if (seen != '0) begin
       if (stream.exp_events.size() == 0) begin
         errors++;
         $display("ERROR: %s cycle %0d: unexpected event %b", stream.name, cycle, seen);
       end else begin
         path_events_t expected;
-        expected = stream.exp_events.pop_front();
+        bit           ts_expected;
+        expected    = stream.exp_events.pop_front();
+        ts_expected = stream.exp_event_ts.pop_front();
         if (seen != expected) begin
           errors++;
           $display("ERROR: %s cycle %0d: event %b expected %b", stream.name, cycle, seen, expected);
         end
+        if (ts_valid !== ts_expected) begin
+          errors++;
+          $display("ERROR: %s cycle %0d: timestamp pulse %b with event %b, expected %b",
+                   stream.name, cycle, ts_valid, seen, ts_expected);
+        end
       end
+    end else if (ts_valid !== 1'b0) begin
+      errors++;
+      $display("ERROR: %s cycle %0d: timestamp pulse %b without an event", stream.name, cycle,
+               ts_valid);
     end
     if (nonzero) origin_count++;
   endtask
 
   task automatic check_ts(path_stream stream, logic valid, frame_desc_t desc, tod_ns_t tod,
-                          corr_t corr);
+                          corr_t corr, epoch_t epoch);
     if (!valid) return;
     if (stream.exp_ts_seq.size() == 0) begin
       errors++;
@@ -1383,16 +1451,27 @@ module tb_agr_path;
       bit               short_frame;
       tod_ns_t          tod_exp;
       corr_t            corr_exp;
+      epoch_t           epoch_exp;
+      byte unsigned     domain;
+      int               msg_type;
       short_frame = stream.exp_ts_short.pop_front();
       seq         = stream.exp_ts_seq.pop_front();
       if (short_frame) seq = desc.seq_id;
-      tod_exp  = stream.exp_ts_tod.pop_front();
-      corr_exp = stream.exp_ts_corr.pop_front();
-      if (desc.seq_id != seq || (!stream.ingress && tod != tod_exp) ||
-          (stream.ingress && corr != corr_exp)) begin
+      tod_exp   = stream.exp_ts_tod.pop_front();
+      corr_exp  = stream.exp_ts_corr.pop_front();
+      epoch_exp = stream.exp_ts_epoch.pop_front();
+      domain    = stream.exp_ts_domain.pop_front();
+      if (stream.exp_ts_no_domain.pop_front()) domain = desc.domain;
+      msg_type = stream.exp_ts_type.pop_front();
+      // ingress: only bits 39:8 of the operand are specified
+      if (desc.seq_id != seq || desc.domain != domain || desc.msg_type[1:0] != 2'(msg_type) ||
+          epoch != epoch_exp || (!stream.ingress && tod != tod_exp) ||
+          (stream.ingress && corr[39:8] != corr_exp[39:8])) begin
         errors++;
-        $display("ERROR: %s cycle %0d: timestamp seq %h tod %h corr %h expected %h %h %h",
-                 stream.name, cycle, desc.seq_id, tod, corr, seq, tod_exp, corr_exp);
+        $display(
+            "ERROR: %s cycle %0d: timestamp seq %h domain %h type %0d epoch %0d tod %h corr %h expected %h %h %0d %0d %h %h",
+            stream.name, cycle, desc.seq_id, desc.domain, desc.msg_type, epoch, tod, corr, seq,
+            domain, msg_type, epoch_exp, tod_exp, corr_exp);
       end
     end
   endtask
@@ -1418,10 +1497,12 @@ module tb_agr_path;
   // the next sample)
   int tight_adds;
   int close_frames;
+  int held_entries;
 
   always @(posedge clk) begin
     if (rst_n && u_tx.u_edit.o_corr_load && u_tx.u_tscalc.sample_d2_r) tight_adds++;
     if (rst_n && u_rx.u_edit.o_corr_write && u_rx.u_edit.o_sample) close_frames++;
+    if (rst_n && rx_ts_valid && u_rx.u_edit.o_ts_older) held_entries++;
   end
 
   task automatic expect_least(string what, int seen, int least);
@@ -1442,6 +1523,7 @@ module tb_agr_path;
     errors          = 0;
     tight_adds      = 0;
     close_frames    = 0;
+    held_entries    = 0;
     checked_words   = 0;
     tx_origin_count = 0;
     rx_origin_count = 0;
@@ -1458,6 +1540,7 @@ module tb_agr_path;
     rx_hint = '0;
     res_now = '0;
     tod_now = '0;
+    epoch_now = '0;
     tx_settings = '0;
     rx_settings = '0;
     tx_time_valid = 1'b1;
@@ -1476,15 +1559,16 @@ module tb_agr_path;
     for (cycle = 0; cycle < tx.in_words.size() + 2 * OUT_DELAY; cycle++) begin
       res_now = res_at(cycle);
       tod_now = tod_at(cycle);
+      epoch_now = epoch_at(cycle);
       drive(tx, tx_in, tx_hint, tx_settings, tx_time_valid, tx_settings_valid);
       drive(rx, rx_in, rx_hint, rx_settings, rx_time_valid, rx_settings_valid);
       #1;
       check_word(tx, tx_out);
       check_word(rx, rx_out);
-      check_events(tx, tx_events, tx_origin_nonzero, tx_origin_count);
-      check_events(rx, rx_events, rx_origin_nonzero, rx_origin_count);
-      check_ts(tx, tx_ts_valid, tx_ts_desc, tx_ts_tod, tx_ts_corr);
-      check_ts(rx, rx_ts_valid, rx_ts_desc, rx_ts_tod, rx_ts_corr);
+      check_events(tx, tx_events, tx_origin_nonzero, tx_ts_valid, tx_origin_count);
+      check_events(rx, rx_events, rx_origin_nonzero, rx_ts_valid, rx_origin_count);
+      check_ts(tx, tx_ts_valid, tx_ts_desc, tx_ts_tod, tx_ts_corr, tx_ts_epoch);
+      check_ts(rx, rx_ts_valid, rx_ts_desc, rx_ts_tod, rx_ts_corr, rx_ts_epoch);
       @(negedge clk);
     end
 
@@ -1526,6 +1610,9 @@ module tb_agr_path;
     expect_least("ingress trailer cut", rx.count_trailer_cut, 10);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
+    expect_least("egress queue entries", tx.count_queued, 10);
+    expect_least("ingress queue entries", rx.count_queued, 10);
+    expect_least("ingress entry from the operand kept aside", held_entries, 2);
 
     if (errors != 0) $fatal(1, "tb_agr_path: %0d errors", errors);
     $display("frames: egress %0d ingress %0d, words %0d", tx.frames, rx.frames, tx.in_words.size());
@@ -1534,6 +1621,8 @@ module tb_agr_path;
         tx.count_edited, tx.count_skipped, tx.count_errored, rx.count_edited, rx.count_skipped,
         rx.count_errored, rx.count_forced);
     $display("e+2 adds %0d, close ingress frames %0d", tight_adds, close_frames);
+    $display("queue entries: egress %0d ingress %0d, %0d from the operand kept aside",
+             tx.count_queued, rx.count_queued, held_entries);
     $display("TEST PASSED tb_agr_path");
     $finish;
   end
