@@ -34,24 +34,53 @@ module agr_path
   // Delay line
   // ==========================================================================
   gmii_word_t [   DEPTH:1] line_r;
+  gmii_word_t [   DEPTH:1] line;
+  logic       [ DEPTH-2:1] filled_r;
   gmii_word_t              fcs_word;
   gmii_word_t              last_nxt;
   logic       [DATA_W-1:0] direct;
   logic       [ LANES-1:0] direct_mask;
 
+  // R1 to R4 carry no reset. R5 takes idles until the first word that
+  // entered after reset reaches it, so no word of the reset reaches R5, R6 or
+  // the trackers and edits behind them.
+  //
+  // R2, R4 and R5 hold the complement of their word. The library's flip-flop has
+  // an inverting output only, so the chain then needs no inverter between
+  // stages, and R2, R4 and R5 are read from that output directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      line_r <= {DEPTH{GMII_IDLE}};
+      filled_r <= '0;
     end else begin
-      line_r[1] <= i_word;
-      for (int stage = 2; stage < DEPTH; stage++) begin
-        line_r[stage] <= line_r[stage-1];
-      end
-      line_r[DEPTH] <= last_nxt;
+      filled_r <= {filled_r[DEPTH-3:1], 1'b1};
     end
   end
 
-  assign o_word = line_r[DEPTH];
+  always_ff @(posedge i_clk) begin
+    line_r[1] <= i_word;
+    line_r[2] <= ~line[1];
+    line_r[3] <= line[2];
+    line_r[4] <= ~line[3];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_r[DEPTH-1] <= ~GMII_IDLE;
+      line_r[DEPTH]   <= GMII_IDLE;
+    end else begin
+      line_r[DEPTH-1] <= ~(filled_r[DEPTH-2] ? line[DEPTH-2] : GMII_IDLE);
+      line_r[DEPTH]   <= last_nxt;
+    end
+  end
+
+  always_comb begin
+    line = line_r;
+    line[2] = ~line_r[2];
+    line[4] = ~line_r[4];
+    line[5] = ~line_r[5];
+  end
+
+  assign o_word = line[DEPTH];
 
   // L2 correction bytes added in this cycle
   always_comb begin
@@ -105,7 +134,7 @@ module agr_path
   agr_gmii u_out_gmii (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_word      (line_r[5]),
+      .i_word      (line[5]),
       .o_sof       (out_sof),
       .o_sof_lane4 (out_sof_lane4),
       .o_lane4     (out_lane4),
@@ -208,7 +237,7 @@ module agr_path
   ) u_edit (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_line           (line_r[5:1]),
+      .i_line           (line[5:1]),
       .i_in_sof         (in_sof),
       .i_in_data        (in_data),
       .i_in_lane4       (in_lane4),
@@ -259,7 +288,7 @@ module agr_path
   agr_csum u_csum (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_line      (line_r[5:1]),
+      .i_line      (line[5:1]),
       .i_out_widx  (out_widx),
       .i_out_data  (out_data),
       .i_out_sof   (out_sof),
@@ -277,11 +306,11 @@ module agr_path
   agr_fcs u_fcs (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_old        (line_r[5]),
-      .i_next       (line_r[4]),
+      .i_old        (line[5]),
+      .i_next       (line[4]),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
-      .i_last       (line_r[DEPTH]),
+      .i_last       (line[DEPTH]),
       .i_sof        (out_sof),
       .i_force_error(force_error),
       .o_word       (fcs_word)
@@ -304,6 +333,7 @@ module agr_path
   gmii_word_t              last_r5;
   gmii_word_t              last_edit;
   logic                    last_data;
+  logic                    last_filled;
   // read by the ingress check only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    last_force;
@@ -312,10 +342,11 @@ module agr_path
   logic       [ LANES-1:0] added_ctrl;
 
   always_ff @(posedge i_clk) begin
-    last_r5    <= line_r[5];
-    last_edit  <= last_nxt;
-    last_data  <= out_data;
-    last_force <= force_error;
+    last_r5     <= line[5];
+    last_edit   <= last_nxt;
+    last_data   <= out_data;
+    last_force  <= force_error;
+    last_filled <= i_rst_n && filled_r[DEPTH-2];
   end
 
   always_comb begin
@@ -328,7 +359,11 @@ module agr_path
 
   // fixed latency, R6 being the edited R5 of the cycle before
   a_fixed_latency :
-  assert property (o_word == last_edit);
+  assert property (last_filled |-> o_word == last_edit);
+
+  // idles until the first word entered after reset leaves
+  a_idle_after_reset :
+  assert property (!last_filled |-> o_word == GMII_IDLE);
 
   // the word of a direct sum holds no FCS byte
   a_direct_no_fcs :
@@ -336,24 +371,24 @@ module agr_path
 
   // words outside frame data leave exactly as they entered
   a_outside_unchanged :
-  assert property (!last_data |-> o_word == last_r5);
+  assert property (last_filled && !last_data |-> o_word == last_r5);
 
   // no control character is removed, and one is added only as the error
   // character of the ingress rule
   a_ctrl_kept :
-  assert property ((last_r5.ctrl & ~o_word.ctrl) == '0);
+  assert property (last_filled |-> (last_r5.ctrl & ~o_word.ctrl) == '0);
 
   if (INGRESS) begin : g_error_character
     a_ctrl_added :
-    assert property (added_ctrl != '0 |-> last_force && $onehot(added_ctrl));
+    assert property (last_filled && added_ctrl != '0 |-> last_force && $onehot(added_ctrl));
   end else begin : g_no_error_character
     a_ctrl_added :
-    assert property (added_ctrl == '0);
+    assert property (last_filled |-> added_ctrl == '0);
   end
 
   // control lanes keep their character
   a_ctrl_data_kept :
-  assert property (((o_word.data ^ last_r5.data) & last_ctrl_bits) == '0);
+  assert property (last_filled |-> ((o_word.data ^ last_r5.data) & last_ctrl_bits) == '0);
 
   // On close ingress frames the correction add of a frame may read the time
   // operands in the cycle of the next frame's sample, never after it. A UDP
