@@ -30,9 +30,8 @@ module agr_edit
     input  logic                        i_time_valid,
     // operands
     output logic                        o_sample,
-    output latency_t                    o_latency,
-    input  corr_t                       i_op_a,
-    input  corr_t                       i_op_b,
+    input  corr_t                       i_operand,
+    input  hint_t                       i_hint,
     input  corr_t                       i_corr_held,
     input  tod_ns_t                     i_tod_op,
     output logic                        o_corr_load,
@@ -75,8 +74,8 @@ module agr_edit
 
   function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
     logic [DATA_W-1:0] swapped;
-    for (int lane = 0; lane < LANES; lane++) begin
-      swapped[DATA_W-BYTE_W*(lane+1)+:BYTE_W] = value[BYTE_W*lane+:BYTE_W];
+    for (int index = 0; index < LANES; index++) begin
+      swapped[DATA_W-BYTE_W*(index+1)+:BYTE_W] = value[BYTE_W*index+:BYTE_W];
     end
     return swapped;
   endfunction
@@ -131,15 +130,17 @@ module agr_edit
   // ==========================================================================
   // Settings sample
   // ==========================================================================
-  logic           r6_sof_r;
-  logic           sample;
-  path_settings_t set_r;
-  logic           set_ok_r;
-  logic           time_ok_r;
+  // The latency is taken into the operand at the sample, so only the
+  // actions and the asymmetry are kept for the frame.
+  logic                            r6_sof_r;
+  logic                            sample;
+  action_t [EVENT_TYPES-1:0]       actions_r;
+  asym_t                           asym_r;
+  logic                            set_ok_r;
+  logic                            time_ok_r;
 
-  assign sample    = INGRESS ? i_in_sof : r6_sof_r;
-  assign o_sample  = sample;
-  assign o_latency = set_r.latency;
+  assign sample   = INGRESS ? i_in_sof : r6_sof_r;
+  assign o_sample = sample;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -157,7 +158,8 @@ module agr_edit
 
   always_ff @(posedge i_clk) begin
     if (sample) begin
-      set_r <= i_settings;
+      actions_r <= i_settings.actions;
+      asym_r    <= i_settings.asym;
     end
   end
 
@@ -174,7 +176,7 @@ module agr_edit
   assign long_lane   = i_in_lane4 ? 3'd3 : 3'd7;
   assign long_widx   = i_in_lane4 ? widx_t'(8) : widx_t'(7);
   assign in_long_now = i_in_data && (i_in_widx == long_widx) && !i_in_ctrl_lanes[long_lane];
-  assign in_action   = set_r.actions[i_desc.msg_type[1:0]];
+  assign in_action   = actions_r[i_desc.msg_type[1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,7 +249,7 @@ module agr_edit
       lead_set_ok  = held_set_ok_r;
       lead_time_ok = held_time_ok_r;
     end else begin
-      lead_action  = set_r.actions[lead_desc.msg_type[1:0]];
+      lead_action  = actions_r[lead_desc.msg_type[1:0]];
       lead_set_ok  = set_ok_r;
       lead_time_ok = time_ok_r;
     end
@@ -292,14 +294,16 @@ module agr_edit
   // ==========================================================================
   // Correction add
   // ==========================================================================
-  // Old value plus the signed operands and asymmetry take two carry-save
-  // levels and one add. The +1 of each negated term rides in a free carry bit.
+  // Old value, the signed operand, the egress hint and the asymmetry take two
+  // carry-save levels and one add. The +1 of each negated term rides in a
+  // free carry bit. The egress hint is registered a cycle after the sample
+  // and joins here, so the tightest add, at e+2, needs no operand add first.
   logic  [DATA_W-1:0] window_low;
   logic  [DATA_W-1:0] window_high;
   logic  [DATA_W-1:0] old_lanes;
   corr_t              old_corr;
-  corr_t              term_a;
-  corr_t              term_b;
+  corr_t              term_time;
+  corr_t              term_hint;
   corr_t              term_asym;
   corr_t              sum_1;
   corr_t              carry_1;
@@ -340,18 +344,19 @@ module agr_edit
   assign asym_neg  = !INGRESS && add_asym_r;
 
   always_comb begin
-    term_a    = add_time_r ? (add_sub_r ? ~i_op_a : i_op_a) : '0;
-    term_b    = add_time_r ? (add_sub_r ? ~i_op_b : i_op_b) : '0;
+    term_time = add_time_r ? (add_sub_r ? ~i_operand : i_operand) : '0;
+    term_hint = '0;
+    if (!INGRESS && add_time_r) term_hint = add_sub_r ? ~CORR_W'(i_hint) : CORR_W'(i_hint);
     term_asym = '0;
     if (add_asym_r) begin
-      term_asym = {{(CORR_W - ASYM_W) {set_r.asym[ASYM_W-1]}}, set_r.asym};
+      term_asym = {{(CORR_W - ASYM_W) {asym_r[ASYM_W-1]}}, asym_r};
       if (asym_neg) term_asym = ~term_asym;
     end
-    sum_1 = old_corr ^ term_a ^ term_b;
+    sum_1 = old_corr ^ term_time ^ term_hint;
     carry_1 = {
-      (old_corr[CORR_W-2:0] & term_a[CORR_W-2:0]) |
-                (old_corr[CORR_W-2:0] & term_b[CORR_W-2:0]) |
-                (term_a[CORR_W-2:0] & term_b[CORR_W-2:0]),
+      (old_corr[CORR_W-2:0] & term_time[CORR_W-2:0]) |
+                (old_corr[CORR_W-2:0] & term_hint[CORR_W-2:0]) |
+                (term_time[CORR_W-2:0] & term_hint[CORR_W-2:0]),
       add_sub_r
     };
     sum_2 = sum_1 ^ carry_1 ^ term_asym;
@@ -361,7 +366,7 @@ module agr_edit
                 (carry_1[CORR_W-2:0] & term_asym[CORR_W-2:0]),
       asym_neg
     };
-    corr_sum = sum_2 + carry_2 + CORR_W'(add_sub_r);
+    corr_sum = sum_2 + carry_2 + CORR_W'(add_sub_r && !INGRESS);
   end
 
 
@@ -559,7 +564,7 @@ module agr_edit
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{word_r2.ctrl, i_desc.csum_zero};
+  assign unused_inputs = ^{i_settings.latency, word_r2.ctrl, i_desc.csum_zero};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================

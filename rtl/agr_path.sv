@@ -177,18 +177,12 @@ module agr_path
   logic    sample;
   logic    corr_load;
   corr_t   corr_value;
-  corr_t   op_a;
-  corr_t   op_b;
+  corr_t   operand;
+  hint_t   hint_term;
   corr_t   corr_held;
   logic    hand_off;
   logic    ts_older;
   tod_ns_t tod_op;
-  latency_t latency;
-  latency_t held_latency;
-
-  // Egress adds the latency a cycle after its sample and reads the held
-  // setting. Ingress adds it at the sample, before the setting is held.
-  assign latency = INGRESS ? i_settings.latency : held_latency;
 
   agr_tscalc #(
       .INGRESS(INGRESS)
@@ -199,11 +193,11 @@ module agr_path
       .i_corr_time (i_corr_time),
       .i_tod       (i_tod),
       .i_hint      (i_hint),
-      .i_latency   (latency),
+      .i_latency   (i_settings.latency),
       .i_corr_load (corr_load),
       .i_corr_value(corr_value),
-      .o_op_a      (op_a),
-      .o_op_b      (op_b),
+      .o_operand   (operand),
+      .o_hint      (hint_term),
       .o_corr_held (corr_held),
       .o_tod_op    (tod_op),
       .i_epoch     (i_epoch),
@@ -253,9 +247,8 @@ module agr_path
       .i_settings_valid (i_settings_valid),
       .i_time_valid     (i_time_valid),
       .o_sample         (sample),
-      .o_latency        (held_latency),
-      .i_op_a           (op_a),
-      .i_op_b           (op_b),
+      .i_operand        (operand),
+      .i_hint           (hint_term),
       .i_corr_held      (corr_held),
       .i_tod_op         (tod_op),
       .o_corr_load      (corr_load),

@@ -70,8 +70,8 @@ module agr_place
 
   function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
     logic [DATA_W-1:0] swapped;
-    for (int lane = 0; lane < LANES; lane++) begin
-      swapped[DATA_W-BYTE_W*(lane+1)+:BYTE_W] = value[BYTE_W*lane+:BYTE_W];
+    for (int index = 0; index < LANES; index++) begin
+      swapped[DATA_W-BYTE_W*(index+1)+:BYTE_W] = value[BYTE_W*index+:BYTE_W];
     end
     return swapped;
   endfunction
@@ -177,6 +177,8 @@ module agr_place
   logic    trailer_fail;
   logic    stop_r;
   logic    stop_now;
+  logic    stopped_long;
+  logic    stopped_short;
   logic    stopped;
   logic    head_pass_r;
   logic    head_pass;
@@ -208,11 +210,15 @@ module agr_place
   assign at_origin_next = i_out_data && (i_out_widx == origin_widx + 1'b1);
   assign at_trailer = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
 
-  assign head_ok = lead_long && ((window_ctrl & head_mask) == '0);
-  assign corr_ok = lead_long && ((window_ctrl & span_mask(
+  // The checks below assume frame byte 63 has entered. That can first be
+  // known from the word entering in this cycle, so the assumption is
+  // resolved last, on the stop state, the passes and the edit masks, to keep
+  // the input word off the long checks.
+  assign head_ok = ((window_ctrl & head_mask) == '0);
+  assign corr_ok = ((window_ctrl & span_mask(
       qpos_t'(corr_lane), qpos_t'(corr_lane) + CORR_SPAN
   )) == '0);
-  assign origin_ok = lead_long && ((window_ctrl & span_mask(
+  assign origin_ok = ((window_ctrl & span_mask(
       qpos_t'(origin_lane), qpos_t'(origin_lane) + ORIGIN_SPAN
   )) == '0);
 
@@ -224,14 +230,20 @@ module agr_place
   // leaves. A frame that ends in an earlier word never reaches that check, so
   // its terminate word fails the trailer instead.
   assign trailer_short = i_out_data && i_out_term && (i_out_widx < lead_desc.csum_off[LOFF_W-1:3]);
-  assign trailer_ok = lead_long && ((window_ctrl & span_mask(
+  assign trailer_ok = ((window_ctrl & span_mask(
       qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
   )) == '0);
   assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) &&
       ((at_trailer && !trailer_ok) || trailer_short);
 
   assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
-  assign stopped = stop_r || stop_now;
+  assign stopped_long = stop_r || stop_now;
+
+  // Before byte 63 has entered, no field has passed and every check met fails.
+  assign stopped_short = stop_r || (head_en && at_check && !head_pass_r) ||
+      (corr_check_en && at_corr && !corr_pass_r) || (insert_en && at_origin && !origin_pass_r) ||
+      (edit_en && (lead_desc.cls == CLASS_IPV6) && (at_trailer || trailer_short));
+  assign stopped = lead_long ? stopped_long : stopped_short;
 
   assign head_pass = !stop_r && (head_pass_r || (head_en && at_check && head_ok));
   assign corr_pass = !stop_r && !head_fail && (!head_en || head_pass) &&
@@ -248,7 +260,7 @@ module agr_place
 
   // L2 adds as the first correction word leaves R5. UDP adds when the last
   // correction byte is in R1, so the checksum unit has the value in time.
-  assign compute_l2 = corr_en && !class_udp && at_corr && corr_pass;
+  assign compute_l2 = lead_long && corr_en && !class_udp && at_corr && corr_pass;
   assign compute_udp = corr_en && class_udp && !stopped && i_out_data &&
       (i_out_widx == corr_last_widx - widx_t'(LINE_STAGES));
 
@@ -297,16 +309,16 @@ module agr_place
     origin_lanes = origin_lanes << (BYTE_W * origin_lane);
   end
 
-  assign place_corr = corr_en && corr_go && at_corr && (compute_l2 || corr_loaded_r);
+  assign place_corr = lead_long && corr_en && corr_go && at_corr && (compute_l2 || corr_loaded_r);
   assign place_corr_next = corr_en && !stop_r && at_corr_next && corr_loaded_r &&
       (csum_lead ? head_pass_r : corr_pass_r);
-  assign place_flags = insert_en && head_pass && at_flags;
-  assign place_origin = insert_en && origin_pass && at_origin;
+  assign place_flags = lead_long && insert_en && head_pass && at_flags;
+  assign place_origin = lead_long && insert_en && origin_pass && at_origin;
   assign place_origin_next = insert_en && !stop_r && origin_pass_r && at_origin_next;
 
   assign csum_first_here = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
   assign csum_second_here = i_out_data && (i_out_widx == csum_second[LOFF_W-1:3]);
-  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped);
+  assign place_csum = i_csum_write && edit_en && (csum_lead ? lead_long && head_pass : !stopped);
 
   always_comb begin
     csum_mask = '0;
@@ -410,9 +422,9 @@ module agr_place
       origin_nonzero_r <= 1'b0;
     end else begin
       stop_r           <= stopped;
-      head_pass_r      <= head_pass;
-      corr_pass_r      <= corr_pass;
-      origin_pass_r    <= origin_pass;
+      head_pass_r      <= lead_long && head_pass;
+      corr_pass_r      <= lead_long && corr_pass;
+      origin_pass_r    <= lead_long && origin_pass;
       corr_loaded_r    <= corr_loaded_r || o_corr_load;
       wrote_r          <= wrote_now;
       corr_done_r      <= corr_done_now;

@@ -15,8 +15,8 @@ module agr_tscalc
     input  latency_t i_latency,
     input  logic     i_corr_load,
     input  corr_t    i_corr_value,
-    output corr_t    o_op_a,
-    output corr_t    o_op_b,
+    output corr_t    o_operand,
+    output hint_t    o_hint,
     output corr_t    o_corr_held,
     output tod_ns_t  o_tod_op,
     input  epoch_t   i_epoch,
@@ -28,83 +28,92 @@ module agr_tscalc
 
   // fraction kept in 2^-16 ns, since the latency and hint have no finer bits
   localparam int FRAC_HI_W = FRAC_W / 2;
-  localparam int ROUND_W = LAT_W + 1;
   localparam int CARRY_W = HINT_W - FRAC_HI_W + 2;
-  localparam logic [ROUND_W-1:0] HALF_NS = ROUND_W'(1) << (FRAC_HI_W - 1);
+  localparam int HALF_W = LAT_W + 1;
+  localparam logic [HALF_W-1:0] HALF_NS = HALF_W'(1) << (FRAC_HI_W - 1);
   localparam logic [NSEC_W:0] NSEC_MINUS_SEC = -(NSEC_W + 1)'(NSEC_PER_SEC);
+  localparam int TS_LSB = 8;
+  localparam int TS_W = 32;
+
+  corr_t  operand_r;
+  epoch_t epoch_r;
+
+  // An add into the operand covers its low half and keeps the carry. The
+  // high half takes the carry a cycle later, so no carry runs through 64
+  // bits and the late latency and hint meet a 32-bit add only.
+  localparam int HALF_OP_W = CORR_W / 2;
+
+  logic                 carry_r;
+  logic [HALF_OP_W-1:0] high_carried;
+
+  assign high_carried = carry_r ? operand_r[CORR_W-1:HALF_OP_W] + 1'b1 :
+      operand_r[CORR_W-1:HALF_OP_W];
+
+  always_ff @(posedge i_clk) begin
+    if (i_sample) begin
+      epoch_r <= i_epoch;
+    end
+  end
 
   // ==========================================================================
   // Stage flags
   // ==========================================================================
   // A runt can bring the next sample before the operands are done. The new
   // sample cancels the older stages, since that frame is never edited.
-  logic sample_d1_r;
-  logic sample_d2_r;
-  logic sample_d3_r;
+  // Ingress takes the hint with its start, egress a cycle later.
+  logic hint_step_r;
+  logic acc_step_r;
+  logic wrap_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sample_d1_r <= 1'b0;
-      sample_d2_r <= 1'b0;
-      sample_d3_r <= 1'b0;
+      hint_step_r <= 1'b0;
+      acc_step_r  <= 1'b0;
+      wrap_step_r <= 1'b0;
     end else begin
-      sample_d1_r <= i_sample;
-      sample_d2_r <= sample_d1_r && !i_sample;
-      sample_d3_r <= sample_d2_r && !i_sample;
+      hint_step_r <= i_sample;
+      acc_step_r  <= hint_step_r && !i_sample;
+      wrap_step_r <= acc_step_r && !i_sample;
     end
   end
 
-  // ==========================================================================
-  // Correction operand
-  // ==========================================================================
-  corr_t op_a_r;
-  corr_t op_a_nxt;
+  // The hint is registered with no logic ahead of it, because it arrives
+  // from the PCS late in its cycle.
   hint_t hint_r;
 
-  // The hint is registered with no logic ahead of it, because the egress hint
-  // arrives from the PCS late in its cycle.
-  always_ff @(posedge i_clk) begin
-    if ((INGRESS && i_sample) || (!INGRESS && sample_d1_r)) begin
-      hint_r <= i_hint;
+  if (INGRESS) begin : g_ingress
+    // ========================================================================
+    // Ingress operand
+    // ========================================================================
+    // F - L at the sample, then - H. Each low-half difference keeps its
+    // carry (no borrow), and the high half takes it less one a cycle later.
+    logic [HALF_OP_W:0] latency_low;
+    logic [HALF_OP_W:0] hint_low;
+
+    assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + {1'b0, ~HALF_OP_W'(i_latency)} +
+        1'b1;
+    assign hint_low = {1'b0, operand_r[HALF_OP_W-1:0]} + {1'b0, ~hint_r} + 1'b1;
+
+    always_ff @(posedge i_clk) begin
+      if (i_sample) begin
+        hint_r <= i_hint;
+      end
     end
-  end
 
-  // The hint is taken off the low half, and the high half picks its value
-  // with or without the borrow, so no carry runs through all 64 bits.
-  logic  [  CORR_W/2:0] low_diff;
-  logic  [CORR_W/2-1:0] high_less;
-  corr_t                hint_diff;
-
-  assign low_diff = {1'b0, op_a_r[CORR_W/2-1:0]} - (CORR_W / 2 + 1)'(hint_r);
-  assign high_less = op_a_r[CORR_W-1:CORR_W/2] - 1'b1;
-  assign hint_diff = {
-    low_diff[CORR_W/2] ? high_less : op_a_r[CORR_W-1:CORR_W/2], low_diff[CORR_W/2-1:0]
-  };
-
-  // Egress takes R alone at the sample and adds L a cycle later, because the
-  // counter is shared by every port. Ingress takes F - L at once.
-  always_comb begin
-    op_a_nxt = op_a_r;
-    if (i_sample) begin
-      op_a_nxt = INGRESS ? i_corr_time - CORR_W'(i_latency) : i_corr_time;
-    end else if (sample_d1_r) begin
-      op_a_nxt = INGRESS ? hint_diff : op_a_r + CORR_W'(i_latency);
-    end else if (!INGRESS && i_corr_load) begin
-      op_a_nxt = i_corr_value;
+    always_ff @(posedge i_clk) begin
+      if (i_sample) begin
+        operand_r <= {i_corr_time[CORR_W-1:HALF_OP_W], latency_low[HALF_OP_W-1:0]};
+        carry_r   <= latency_low[HALF_OP_W];
+      end else if (hint_step_r) begin
+        operand_r <= {high_carried - 1'b1, hint_low[HALF_OP_W-1:0]};
+        carry_r   <= hint_low[HALF_OP_W];
+      end else if (acc_step_r) begin
+        operand_r[CORR_W-1:HALF_OP_W] <= high_carried - 1'b1;
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    op_a_r <= op_a_nxt;
-  end
-
-  // ==========================================================================
-  // New correctionField
-  // ==========================================================================
-  // Egress reuses the operand register, since its next sample comes only after
-  // the frame has left. Ingress keeps its own, because the next frame can be
-  // sampled while this one still leaves and the queue reads the operand.
-  if (INGRESS) begin : g_held
+    // The next frame can be sampled while this one still leaves, so the new
+    // correctionField has a register of its own.
     corr_t held_r;
 
     always_ff @(posedge i_clk) begin
@@ -114,49 +123,90 @@ module agr_tscalc
     end
 
     assign o_corr_held = held_r;
-    assign o_op_b      = '0;
-  end else begin : g_shared
-    assign o_corr_held = op_a_r;
-    assign o_op_b      = CORR_W'(hint_r);
-  end
+    assign o_hint      = '0;
+    assign o_tod_op    = '0;
 
-  assign o_op_a = op_a_r;
+    // ========================================================================
+    // Queue operands
+    // ========================================================================
+    // The queue's share of the operand moves aside when a newer start enters,
+    // because this frame's entry follows its end.
+    logic   [TS_W-1:0] ts_corr_r;
+    epoch_t            ts_epoch_r;
 
-  // ==========================================================================
-  // Time-of-day operand
-  // ==========================================================================
-  if (INGRESS) begin : g_no_tod
-    assign o_tod_op = '0;
+    always_ff @(posedge i_clk) begin
+      if (i_keep) begin
+        ts_corr_r  <= operand_r[TS_LSB+:TS_W];
+        ts_epoch_r <= epoch_r;
+      end
+    end
+
+    assign o_ts_corr = CORR_W'(i_older ? ts_corr_r : operand_r[TS_LSB+:TS_W]) << TS_LSB;
+    assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_tod;
-    assign unused_tod = ^{i_tod, sample_d2_r, sample_d3_r};
+    logic unused_egress;
+    assign unused_egress = ^{i_tod, acc_step_r, wrap_step_r};
     /* verilator lint_on UNUSEDSIGNAL */
-  end else begin : g_tod
-    sec_t                sec_r;
-    nsec_t               nsec_r;
-    logic  [ROUND_W-1:0] round_r;
-    logic  [CARRY_W-1:0] carry;
-    nsec_t               nsec_sum;
-    logic  [   NSEC_W:0] nsec_wrap;
+  end else begin : g_egress
+    // ========================================================================
+    // Egress operand
+    // ========================================================================
+    // R + L at the sample, complete a cycle later. The hint joins the
+    // correction add, and the register then takes the new correctionField,
+    // since the next sample comes only after the frame has left.
+    always_ff @(posedge i_clk) begin
+      if (hint_step_r) begin
+        hint_r <= i_hint;
+      end
+    end
 
-    // frac + 1/2 ns at the sample, then L, then H
-    assign carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(hint_r)) >> FRAC_HI_W);
+    logic [HALF_OP_W:0] latency_low;
 
-    // sum and sum minus 10^9 side by side, so one add sets the cycle
-    assign nsec_sum = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
-    assign nsec_wrap = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) + NSEC_MINUS_SEC;
+    assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + (HALF_OP_W + 1)'(i_latency);
+
+    always_ff @(posedge i_clk) begin
+      if (i_sample) begin
+        operand_r <= {i_corr_time[CORR_W-1:HALF_OP_W], latency_low[HALF_OP_W-1:0]};
+        carry_r   <= latency_low[HALF_OP_W];
+      end else if (hint_step_r) begin
+        operand_r[CORR_W-1:HALF_OP_W] <= high_carried;
+      end else if (i_corr_load) begin
+        operand_r <= i_corr_value;
+      end
+    end
+
+    assign o_corr_held = operand_r;
+    assign o_hint      = hint_r;
+    assign o_ts_corr   = '0;
+    assign o_ts_epoch  = epoch_r;
+
+    // ========================================================================
+    // Time-of-day operand
+    // ========================================================================
+    // frac + 1/2 ns + L at the sample and H once it is registered give the
+    // carry into the nanoseconds, which then wrap at 10^9 with the sum and
+    // the sum minus 10^9 side by side.
+    sec_t                 sec_r;
+    nsec_t                nsec_r;
+    logic  [ HALF_W-1:0]  round_r;
+    logic  [CARRY_W-1:0]  round_carry;
+    nsec_t                nsec_sum;
+    logic  [  NSEC_W:0]   nsec_wrap;
+
+    assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(hint_r)) >> FRAC_HI_W);
+    assign nsec_sum    = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
+    assign nsec_wrap   = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) +
+        NSEC_MINUS_SEC;
 
     always_ff @(posedge i_clk) begin
       if (i_sample) begin
         sec_r   <= i_tod.sec;
         nsec_r  <= i_tod.nsec;
-        round_r <= ROUND_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_NS;
-      end else if (sample_d1_r) begin
-        round_r <= round_r + ROUND_W'(i_latency);
-      end else if (sample_d2_r) begin
-        round_r <= ROUND_W'(carry);
-      end else if (sample_d3_r) begin
+        round_r <= HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS;
+      end else if (acc_step_r) begin
+        round_r <= HALF_W'(round_carry);
+      end else if (wrap_step_r) begin
         if (!nsec_wrap[NSEC_W]) begin
           sec_r  <= sec_r + 1'b1;
           nsec_r <= nsec_wrap[NSEC_W-1:0];
@@ -169,49 +219,12 @@ module agr_tscalc
     assign o_tod_op = '{sec: sec_r, nsec: nsec_r};
 
     /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_frac;
-    assign unused_frac = ^i_tod.frac[FRAC_HI_W-1:0];
+    logic unused_ingress;
+    assign unused_ingress = ^{i_tod.frac[FRAC_HI_W-1:0], i_keep, i_older};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // ==========================================================================
-  // Queue operands
-  // ==========================================================================
-  // An ingress frame can still be leaving when the next one is sampled, so the
-  // queue's share of its operand moves aside when a newer start enters.
-  localparam int TS_LSB = 8;
-  localparam int TS_W = 32;
-
-  epoch_t epoch_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_sample) begin
-      epoch_r <= i_epoch;
-    end
-  end
-
-  if (INGRESS) begin : g_ts_held
-    logic   [TS_W-1:0] ts_corr_r;
-    epoch_t            ts_epoch_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_keep) begin
-        ts_corr_r  <= op_a_r[TS_LSB+:TS_W];
-        ts_epoch_r <= epoch_r;
-      end
-    end
-
-    assign o_ts_corr = CORR_W'(i_older ? ts_corr_r : op_a_r[TS_LSB+:TS_W]) << TS_LSB;
-    assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
-  end else begin : g_ts_egress
-    assign o_ts_corr  = '0;
-    assign o_ts_epoch = epoch_r;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_ts;
-    assign unused_ts = ^{i_keep, i_older};
-    /* verilator lint_on UNUSEDSIGNAL */
-  end
+  assign o_operand = operand_r;
 
   // ==========================================================================
   // Assertions
@@ -223,15 +236,15 @@ module agr_tscalc
 
   // one frame in the operand pipeline at a time
   a_one_stage :
-  assert property ($onehot0({sample_d1_r, sample_d2_r, sample_d3_r}));
+  assert property ($onehot0({hint_step_r, acc_step_r, wrap_step_r}));
 
   if (!INGRESS) begin : g_egress_checks
     // the shared register is never loaded while the operand is built
     a_load_after_operands :
-    assert property (i_corr_load |-> !i_sample && !sample_d1_r);
+    assert property (i_corr_load |-> !i_sample && !hint_step_r);
 
     a_nsec_range :
-    assert property (sample_d3_r |=> g_tod.nsec_r < NSEC_PER_SEC);
+    assert property (wrap_step_r |=> o_tod_op.nsec < NSEC_PER_SEC);
   end
 `endif
 

@@ -35,7 +35,7 @@ prep -top agr_path
 flatten
 # time operands and the checksum sum only carry values into edited bytes,
 # so they are left free
-cutpoint w:op_a w:op_b w:corr_held w:tod_op w:u_csum.sum_r
+cutpoint w:operand w:corr_held w:tod_op w:u_csum.sum_r
 techmap
 opt -fast
 setundef -undriven -anyseq

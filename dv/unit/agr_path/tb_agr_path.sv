@@ -1500,7 +1500,7 @@ module tb_agr_path;
   int held_entries;
 
   always @(posedge clk) begin
-    if (rst_n && u_tx.u_edit.o_corr_load && u_tx.u_tscalc.sample_d2_r) tight_adds++;
+    if (rst_n && u_tx.u_edit.o_corr_load && u_tx.u_tscalc.acc_step_r) tight_adds++;
     if (rst_n && u_rx.u_edit.o_corr_write && u_rx.u_edit.o_sample) close_frames++;
     if (rst_n && rx_ts_valid && u_rx.u_edit.o_ts_older) held_entries++;
   end
