@@ -132,12 +132,12 @@ module agr_edit
   // ==========================================================================
   // The latency is taken into the operand at the sample, so only the
   // actions and the asymmetry are kept for the frame.
-  logic                            r6_sof_r;
-  logic                            sample;
-  action_t [EVENT_TYPES-1:0]       actions_r;
-  asym_t                           asym_r;
-  logic                            set_ok_r;
-  logic                            time_ok_r;
+  logic                      r6_sof_r;
+  logic                      sample;
+  action_t [EVENT_TYPES-1:0] actions_r;
+  asym_t                     asym_r;
+  logic                      set_ok_r;
+  logic                      time_ok_r;
 
   assign sample   = INGRESS ? i_in_sof : r6_sof_r;
   assign o_sample = sample;
@@ -259,7 +259,7 @@ module agr_edit
   // ==========================================================================
   // Action decode
   // ==========================================================================
-  op_e  lead_op;
+  op_e lead_op;
   logic lead_nonzero;
   logic op_time;
   logic op_sub;
@@ -318,19 +318,19 @@ module agr_edit
   logic               add_sub_r;
   logic               add_asym_r;
   logic               add_udp_r;
-  logic  [       2:0] add_lane_r;
+  logic               add_upper_r;
 
   always_ff @(posedge i_clk) begin
-    add_time_r <= op_time;
-    add_sub_r  <= op_sub;
-    add_asym_r <= lead_action.asym;
-    add_udp_r  <= class_udp;
-    add_lane_r <= corr_lane;
+    add_time_r  <= op_time;
+    add_sub_r   <= op_sub;
+    add_asym_r  <= lead_action.asym;
+    add_udp_r   <= class_udp;
+    add_upper_r <= corr_lane[2];
   end
 
   always_comb begin
     if (add_udp_r) begin
-      window_low  = (add_lane_r == '0) ? i_line[1].data : word_r2.data;
+      window_low  = word_r2.data;
       window_high = i_line[1].data;
     end else begin
       window_low  = word_r5.data;
@@ -338,10 +338,12 @@ module agr_edit
     end
   end
 
-  assign old_lanes = DATA_W'({window_high, window_low} >> (BYTE_W * add_lane_r));
-  assign old_corr  = swap_bytes(old_lanes);
+  // correctionField starts in lane 2 or 6, as its header does
+  assign old_lanes = add_upper_r ? DATA_W'({window_high, window_low} >> (BYTE_W * 6)) :
+      DATA_W'({window_high, window_low} >> (BYTE_W * 2));
+  assign old_corr = swap_bytes(old_lanes);
 
-  assign asym_neg  = !INGRESS && add_asym_r;
+  assign asym_neg = !INGRESS && add_asym_r;
 
   always_comb begin
     term_time = add_time_r ? (add_sub_r ? ~i_operand : i_operand) : '0;
@@ -553,7 +555,7 @@ module agr_edit
   end
 
   assign o_ts_valid = ts_valid_r;
-  assign o_ts_desc  = lead_desc;
+  assign o_ts_desc = lead_desc;
   assign o_ts_older = lead_held_r;
   assign o_hand_off = hand_off;
 
@@ -593,7 +595,7 @@ module agr_edit
   a_add_settled :
   assert property (o_corr_load |-> add_time_r == op_time && add_sub_r == op_sub &&
                    add_asym_r == lead_action.asym && add_udp_r == class_udp &&
-                   add_lane_r == corr_lane);
+                   add_upper_r == corr_lane[2] && corr_lane[1:0] == 2'b10);
 
   // a lost frame is never edited
   a_lost_unedited :

@@ -4,41 +4,41 @@
 module agr_place
   import agr_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // delay line
-    input  gmii_word_t [       5:1] i_line,
+    input  gmii_word_t  [       5:1] i_line,
     // R5 tracker
-    input  logic                    i_out_sof,
-    input  logic                    i_out_data,
-    input  widx_t                   i_out_widx,
-    input  logic                    i_out_term,
+    input  logic                     i_out_sof,
+    input  logic                     i_out_data,
+    input  widx_t                    i_out_widx,
+    input  logic                     i_out_term,
     // leaving frame
-    input  frame_desc_t             i_desc,
-    input  logic                    i_open,
-    input  logic                    i_long,
-    input  logic                    i_corr_en,
-    input  logic                    i_insert_en,
+    input  frame_desc_t              i_desc,
+    input  logic                     i_open,
+    input  logic                     i_long,
+    input  logic                     i_corr_en,
+    input  logic                     i_insert_en,
     // field values
-    input  corr_t                   i_corr_sum,
-    input  corr_t                   i_corr_held,
-    input  tod_ns_t                 i_tod_op,
-    input  logic                    i_csum_write,
-    input  logic       [      15:0] i_csum_value,
+    input  corr_t                    i_corr_sum,
+    input  corr_t                    i_corr_held,
+    input  tod_ns_t                  i_tod_op,
+    input  logic                     i_csum_write,
+    input  logic        [      15:0] i_csum_value,
     // edit word
-    output gmii_word_t              o_edit,
-    output logic       [ LANES-1:0] o_edit_mask,
-    output logic       [DATA_W-1:0] o_direct,
-    output logic       [ LANES-1:0] o_direct_mask,
+    output gmii_word_t               o_edit,
+    output logic        [ LANES-1:0] o_edit_mask,
+    output logic        [DATA_W-1:0] o_direct,
+    output logic        [ LANES-1:0] o_direct_mask,
     // frame status
-    output logic                    o_corr_load,
-    output logic                    o_stopped,
-    output logic                    o_wrote,
-    output logic                    o_corr_done,
-    output logic                    o_insert_done,
-    output logic                    o_origin_nonzero,
-    output logic                    o_origin_pulse,
-    output logic                    o_corr_write
+    output logic                     o_corr_load,
+    output logic                     o_stopped,
+    output logic                     o_wrote,
+    output logic                     o_corr_done,
+    output logic                     o_insert_done,
+    output logic                     o_origin_nonzero,
+    output logic                     o_origin_pulse,
+    output logic                     o_corr_write
 );
 
   // ==========================================================================
@@ -49,13 +49,11 @@ module agr_place
   localparam int FLAGS_BYTES = 2;
   localparam int LINE_STAGES = 4;
   localparam int WIN_LANES = 4 * LANES;
-  localparam int POS_W = 9;
   localparam int QPOS_W = 5;
   localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
 
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [WIN_LANES-1:0] window_t;
-  typedef logic [POS_W-1:0] pos_t;
   typedef logic [QPOS_W-1:0] qpos_t;
 
   // field spans counted from the first edited byte, through four bytes past
@@ -67,6 +65,9 @@ module agr_place
   localparam qpos_t TRAILER_SPAN = qpos_t'(1 + FCS_BYTES);
   localparam qpos_t NEXT_WORD = qpos_t'(LANES);
   localparam logic [BYTE_W-1:0] TWO_STEP_MASK = BYTE_W'(1) << TWO_STEP_BIT;
+  localparam int PTP_LANE_LOW = 2;
+  localparam int PTP_LANE_HIGH = 6;
+  localparam int CORR_LAST = PTP_CORR + PTP_CORR_BYTES - 1;
 
   function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
     logic [DATA_W-1:0] swapped;
@@ -118,33 +119,45 @@ module agr_place
   // ==========================================================================
   // Field positions
   // ==========================================================================
-  pos_t        flags_pos;
-  pos_t        origin_pos;
-  pos_t        corr_last_pos;
-  widx_t       flags_widx;
-  widx_t       corr_widx;
-  widx_t       corr_last_widx;
-  widx_t       origin_widx;
-  widx_t       check_widx;
+  // Every header after the Ethernet header is a multiple of four bytes long,
+  // so a PTP header starts in lane 2 or 6 (ptp_off bits 1:0 read 2'b10). Each
+  // field lane then takes one of two values, and field words are counted
+  // from the header's word.
+  function automatic int field_line(logic upper, int offset);
+    return (upper ? PTP_LANE_HIGH : PTP_LANE_LOW) + offset;
+  endfunction
+
+  function automatic widx_t field_word(logic upper, int offset);
+    return widx_t'(field_line(upper, offset) / LANES);
+  endfunction
+
+  function automatic logic [2:0] field_lane(logic upper, int offset);
+    return 3'(field_line(upper, offset) % LANES);
+  endfunction
+
+  logic        hdr_upper;
+  widx_t       rel_widx;
+  widx_t       flags_word;
+  widx_t       corr_word;
+  widx_t       origin_word;
+  widx_t       check_word;
   logic  [2:0] flags_lane;
   logic  [2:0] corr_lane;
   logic  [2:0] origin_lane;
   loff_t       csum_second;
 
   always_comb begin
-    flags_pos      = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_FLAGS);
-    origin_pos     = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_ORIGIN);
-    corr_last_pos  = pos_t'(lead_desc.ptp_off) + pos_t'(PTP_CORR + PTP_CORR_BYTES - 1);
-    flags_widx     = widx_t'(flags_pos[POS_W-1:3]);
-    corr_widx      = widx_t'(lead_desc.ptp_off[7:3]) + widx_t'(PTP_CORR / LANES);
-    corr_last_widx = widx_t'(corr_last_pos[POS_W-1:3]);
-    origin_widx    = widx_t'(origin_pos[POS_W-1:3]);
-    flags_lane     = flags_pos[2:0];
-    corr_lane      = lead_desc.ptp_off[2:0];
-    origin_lane    = origin_pos[2:0];
-    csum_second    = lead_desc.csum_off + 1'b1;
+    hdr_upper   = lead_desc.ptp_off[2];
+    rel_widx    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]);
+    flags_word  = field_word(hdr_upper, PTP_FLAGS);
+    corr_word   = field_word(hdr_upper, PTP_CORR);
+    origin_word = field_word(hdr_upper, PTP_ORIGIN);
+    flags_lane  = field_lane(hdr_upper, PTP_FLAGS);
+    corr_lane   = field_lane(hdr_upper, PTP_CORR);
+    origin_lane = field_lane(hdr_upper, PTP_ORIGIN);
+    csum_second = lead_desc.csum_off + 1'b1;
     // the IPv4 checksum leaves one word ahead of the flags and is checked there
-    check_widx     = csum_lead ? flags_widx - 1'b1 : flags_widx;
+    check_word  = csum_lead ? flags_word - 1'b1 : flags_word;
   end
 
   // ==========================================================================
@@ -202,12 +215,12 @@ module agr_place
     end
   end
 
-  assign at_check = i_out_data && (i_out_widx == check_widx);
-  assign at_flags = i_out_data && (i_out_widx == flags_widx);
-  assign at_corr = i_out_data && (i_out_widx == corr_widx);
-  assign at_corr_next = i_out_data && (i_out_widx == corr_widx + 1'b1) && (corr_lane != '0);
-  assign at_origin = i_out_data && (i_out_widx == origin_widx);
-  assign at_origin_next = i_out_data && (i_out_widx == origin_widx + 1'b1);
+  assign at_check = i_out_data && (rel_widx == check_word);
+  assign at_flags = i_out_data && (rel_widx == flags_word);
+  assign at_corr = i_out_data && (rel_widx == corr_word);
+  assign at_corr_next = i_out_data && (rel_widx == corr_word + 1'b1);
+  assign at_origin = i_out_data && (rel_widx == origin_word);
+  assign at_origin_next = i_out_data && (rel_widx == origin_word + 1'b1);
   assign at_trailer = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
 
   // The checks below assume frame byte 63 has entered. That can first be
@@ -261,8 +274,9 @@ module agr_place
   // L2 adds as the first correction word leaves R5. UDP adds when the last
   // correction byte is in R1, so the checksum unit has the value in time.
   assign compute_l2 = lead_long && corr_en && !class_udp && at_corr && corr_pass;
-  assign compute_udp = corr_en && class_udp && !stopped && i_out_data &&
-      (i_out_widx == corr_last_widx - widx_t'(LINE_STAGES));
+  assign compute_udp = corr_en && class_udp && !stopped && i_out_data && (rel_widx == field_word(
+      hdr_upper, CORR_LAST
+  ) - widx_t'(LINE_STAGES));
 
   assign o_corr_load = compute_l2 || compute_udp;
 
@@ -454,8 +468,7 @@ module agr_place
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{lead_desc, i_line[1], i_line[3].data, word_r2.data, word_r4.data,
-      corr_last_pos[2:0], origin_pos, flags_pos};
+  assign unused_inputs = ^{lead_desc, i_line[1], i_line[3].data, word_r2.data, word_r4.data};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -486,6 +499,10 @@ module agr_place
   // checksum bytes go to open UDP frames only
   a_csum_udp :
   assert property (csum_mask != '0 |-> class_udp && i_open);
+
+  // PTP headers start in lane 2 or 6
+  a_header_lane :
+  assert property (edit_en |-> lead_desc.ptp_off[1:0] == 2'(PTP_LANE_LOW));
 
   // a frame without an edit, a lost one among them, is never written
   a_idle_unedited :

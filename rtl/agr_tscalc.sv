@@ -90,8 +90,7 @@ module agr_tscalc
     logic [HALF_OP_W:0] latency_low;
     logic [HALF_OP_W:0] hint_low;
 
-    assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + {1'b0, ~HALF_OP_W'(i_latency)} +
-        1'b1;
+    assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + {1'b0, ~HALF_OP_W'(i_latency)} + 1'b1;
     assign hint_low = {1'b0, operand_r[HALF_OP_W-1:0]} + {1'b0, ~hint_r} + 1'b1;
 
     always_ff @(posedge i_clk) begin
@@ -141,7 +140,7 @@ module agr_tscalc
       end
     end
 
-    assign o_ts_corr = CORR_W'(i_older ? ts_corr_r : operand_r[TS_LSB+:TS_W]) << TS_LSB;
+    assign o_ts_corr  = CORR_W'(i_older ? ts_corr_r : operand_r[TS_LSB+:TS_W]) << TS_LSB;
     assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -187,17 +186,16 @@ module agr_tscalc
     // frac + 1/2 ns + L at the sample and H once it is registered give the
     // carry into the nanoseconds, which then wrap at 10^9 with the sum and
     // the sum minus 10^9 side by side.
-    sec_t                 sec_r;
-    nsec_t                nsec_r;
-    logic  [ HALF_W-1:0]  round_r;
-    logic  [CARRY_W-1:0]  round_carry;
-    nsec_t                nsec_sum;
-    logic  [  NSEC_W:0]   nsec_wrap;
+    sec_t                sec_r;
+    nsec_t               nsec_r;
+    logic  [ HALF_W-1:0] round_r;
+    logic  [CARRY_W-1:0] round_carry;
+    nsec_t               nsec_sum;
+    logic  [   NSEC_W:0] nsec_wrap;
 
     assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(hint_r)) >> FRAC_HI_W);
-    assign nsec_sum    = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
-    assign nsec_wrap   = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) +
-        NSEC_MINUS_SEC;
+    assign nsec_sum = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
+    assign nsec_wrap = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) + NSEC_MINUS_SEC;
 
     always_ff @(posedge i_clk) begin
       if (i_sample) begin

@@ -1312,15 +1312,15 @@ module tb_agr_path;
     // so two newer samples come before the queued frame's entry. A queued
     // frame ended by a start and a displaced queued runt offer no entry.
     for (int index = 0; index < 2; index++) begin
-      frame          = frame_default();
-      frame.lane4    = index[0];
-      frame.gap      = 1;
+      frame       = frame_default();
+      frame.lane4 = index[0];
+      frame.gap   = 1;
       rx.send(frame);
-      frame          = frame_default();
-      frame.cut_len  = 6;
-      frame.gap      = 1;
-      next           = frame_default();
-      next.msg_type  = 3;
+      frame         = frame_default();
+      frame.cut_len = 6;
+      frame.gap     = 1;
+      next          = frame_default();
+      next.msg_type = 3;
       rx.send_displaced(frame, next);
     end
     frame         = frame_default();
@@ -1409,8 +1409,8 @@ module tb_agr_path;
 
   // A queue entry is offered exactly with the counter event of a frame that
   // expects one, and never without an event.
-  task automatic check_events(path_stream stream, path_events_t seen, logic nonzero,
-                              logic ts_valid, ref int origin_count);
+  task automatic check_events(path_stream stream, path_events_t seen, logic nonzero, logic ts_valid,
+                              ref int origin_count);
     if (seen != '0) begin
       if (stream.exp_events.size() == 0) begin
         errors++;
@@ -1557,8 +1557,8 @@ module tb_agr_path;
     // inputs change at the falling edge, combinational outputs are read
     // before the rising edge
     for (cycle = 0; cycle < tx.in_words.size() + 2 * OUT_DELAY; cycle++) begin
-      res_now = res_at(cycle);
-      tod_now = tod_at(cycle);
+      res_now   = res_at(cycle);
+      tod_now   = tod_at(cycle);
       epoch_now = epoch_at(cycle);
       drive(tx, tx_in, tx_hint, tx_settings, tx_time_valid, tx_settings_valid);
       drive(rx, rx_in, rx_hint, rx_settings, rx_time_valid, rx_settings_valid);
