@@ -413,18 +413,9 @@ module agr_place
 
   logic origin_pulse_r;
 
+  // a new frame clears the status, as the reset does
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stop_r           <= 1'b0;
-      head_pass_r      <= 1'b0;
-      corr_pass_r      <= 1'b0;
-      origin_pass_r    <= 1'b0;
-      corr_loaded_r    <= 1'b0;
-      wrote_r          <= 1'b0;
-      corr_done_r      <= 1'b0;
-      insert_done_r    <= 1'b0;
-      origin_nonzero_r <= 1'b0;
-    end else if (i_out_sof) begin
+    if (!i_rst_n || i_out_sof) begin
       stop_r           <= 1'b0;
       head_pass_r      <= 1'b0;
       corr_pass_r      <= 1'b0;

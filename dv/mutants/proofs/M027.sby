@@ -37,13 +37,15 @@ gold/agr_parse.sv gold/agr_parse.sv
 gold/agr_tscalc.sv gold/agr_tscalc.sv
 gold/agr_csum.sv gold/agr_csum.sv
 gold/agr_fcs.sv gold/agr_fcs.sv
-gold/agr_edit.sv gold/agr_place.sv gold/agr_edit.sv
+gold/agr_place.sv gold/agr_place.sv
+gold/agr_edit.sv gold/agr_edit.sv
 gold/agr_path.sv gold/agr_path.sv
 gate/agr_gmii.sv gate/agr_gmii.sv
 gate/agr_parse.sv gate/agr_parse.sv
 gate/agr_tscalc.sv gate/agr_tscalc.sv
 gate/agr_csum.sv gate/agr_csum.sv
 gate/agr_fcs.sv gate/agr_fcs.sv
-gate/agr_edit.sv gate/agr_place.sv gate/agr_edit.sv
+gate/agr_place.sv gate/agr_place.sv
+gate/agr_edit.sv gate/agr_edit.sv
 gate/agr_path.sv gate/agr_path.sv
 agr_path_miter.sv

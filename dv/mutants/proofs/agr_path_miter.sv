@@ -108,7 +108,9 @@ module agr_path_miter
   always_comb begin
     if (first_r) assume (!i_rst_n);
     if (tie_r) begin
-      `AGR_TIE(u_edit.set_r)
+      `AGR_TIE(line_r)
+      `AGR_TIE(u_edit.actions_r)
+      `AGR_TIE(u_edit.asym_r)
       `AGR_TIE(u_edit.held_desc_r)
       `AGR_TIE(u_edit.held_long_r)
       `AGR_TIE(u_edit.held_action_r)
@@ -118,12 +120,13 @@ module agr_path_miter
       `AGR_TIE(u_edit.add_sub_r)
       `AGR_TIE(u_edit.add_asym_r)
       `AGR_TIE(u_edit.add_udp_r)
-      `AGR_TIE(u_edit.add_lane_r)
+      `AGR_TIE(u_edit.add_upper_r)
       `AGR_TIE(u_csum.sum_r)
       `AGR_TIE(u_csum.trailer_lane_r)
       `AGR_TIE(u_fcs.crc_r)
       `AGR_TIE(u_fcs.mask_r)
-      `AGR_TIE(u_tscalc.op_a_r)
+      `AGR_TIE(u_tscalc.operand_r)
+      `AGR_TIE(u_tscalc.carry_r)
       `AGR_TIE(u_tscalc.hint_r)
       `AGR_TIE(u_tscalc.epoch_r)
     end
@@ -132,17 +135,17 @@ module agr_path_miter
   if (INGRESS) begin : g_tie_ingress
     always_comb begin
       if (tie_r) begin
-        `AGR_TIE(u_tscalc.g_held.held_r)
-        `AGR_TIE(u_tscalc.g_ts_held.ts_corr_r)
-        `AGR_TIE(u_tscalc.g_ts_held.ts_epoch_r)
+        `AGR_TIE(u_tscalc.g_ingress.held_r)
+        `AGR_TIE(u_tscalc.g_ingress.ts_corr_r)
+        `AGR_TIE(u_tscalc.g_ingress.ts_epoch_r)
       end
     end
   end else begin : g_tie_egress
     always_comb begin
       if (tie_r) begin
-        `AGR_TIE(u_tscalc.g_tod.sec_r)
-        `AGR_TIE(u_tscalc.g_tod.nsec_r)
-        `AGR_TIE(u_tscalc.g_tod.round_r)
+        `AGR_TIE(u_tscalc.g_egress.sec_r)
+        `AGR_TIE(u_tscalc.g_egress.nsec_r)
+        `AGR_TIE(u_tscalc.g_egress.round_r)
       end
     end
   end
