@@ -1310,7 +1310,8 @@ module tb_agr_path;
 
     // Queued frames followed closely by a runt and a start that displaces it,
     // so two newer samples come before the queued frame's entry. A queued
-    // frame ended by a start and a displaced queued runt offer no entry.
+    // frame ended by a start offers no entry, and the displaced runt above
+    // is queued too.
     for (int index = 0; index < 2; index++) begin
       frame       = frame_default();
       frame.lane4 = index[0];
@@ -1326,16 +1327,6 @@ module tb_agr_path;
     frame         = frame_default();
     frame.no_term = 1'b1;
     rx.send(frame);
-    frame     = frame_default();
-    frame.gap = 3;
-    rx.send(frame);
-    frame         = frame_default();
-    frame.min_len = 0;
-    frame.msg_len = 4;
-    frame.gap     = 1;
-    next          = frame_default();
-    next.kind     = KIND_OTHER;
-    rx.send_displaced(frame, next);
 
     // IPv6 trailers, and trailers past the frame end with a frame right after
     send_trailers(rx, 0);
