@@ -87,8 +87,10 @@ module agr_tscalc
     // ========================================================================
     // F - L at the sample, then - H. Each low-half difference keeps its
     // carry (no borrow), and the high half takes it less one a cycle later.
-    logic [HALF_OP_W:0] latency_low;
-    logic [HALF_OP_W:0] hint_low;
+    // The two differences stay apart, because one shared add would take the
+    // late start decode through its input select.
+    (* keep *)logic [HALF_OP_W:0] latency_low;
+    (* keep *)logic [HALF_OP_W:0] hint_low;
 
     assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + {1'b0, ~HALF_OP_W'(i_latency)} + 1'b1;
     assign hint_low = {1'b0, operand_r[HALF_OP_W-1:0]} + {1'b0, ~hint_r} + 1'b1;
