@@ -368,8 +368,22 @@ module agr_edit
                 (carry_1[CORR_W-2:0] & term_asym[CORR_W-2:0]),
       asym_neg
     };
-    corr_sum = sum_2 + carry_2 + CORR_W'(add_sub_r && !INGRESS);
   end
+
+  // The add is split in halves, and the high half is added for both carries
+  // in, so the L2 sum reaches R6 behind a 32-bit add. The halves are kept
+  // apart, because merged they would form one 64-bit carry chain again.
+  localparam int HALF_W = CORR_W / 2;
+
+  (* keep *)logic [  HALF_W:0] sum_low;
+  (* keep *)logic [HALF_W-1:0] sum_high;
+  (* keep *)logic [HALF_W-1:0] sum_high_carry;
+
+  assign sum_low = {1'b0, sum_2[HALF_W-1:0]} + {1'b0, carry_2[HALF_W-1:0]} +
+      (HALF_W + 1)'(add_sub_r && !INGRESS);
+  assign sum_high = sum_2[CORR_W-1:HALF_W] + carry_2[CORR_W-1:HALF_W];
+  assign sum_high_carry = sum_2[CORR_W-1:HALF_W] + carry_2[CORR_W-1:HALF_W] + 1'b1;
+  assign corr_sum = {sum_low[HALF_W] ? sum_high_carry : sum_high, sum_low[HALF_W-1:0]};
 
 
   // ==========================================================================
