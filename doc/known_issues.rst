@@ -67,16 +67,19 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 71,876 cells. The eight paths take 63,260, mostly the FCS matrices and
-       the correction and checksum adders.
+     - Missed. make synth reports 70,519 cells. The eight paths take 61,876 (7,360 an egress path and
+       8,109 an ingress path), mostly the FCS matrices, the delay line and the correction and checksum
+       adders.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - make synth reports 8,724 without the followers, the queue and the event unit, whose allocations
-       add 2,650, so the target is expected to be missed. Each path holds about 430 flip-flops besides its
+     - make synth reports 8,672 without the followers, the queue and the event unit, whose allocations
+       add 2,650, so the target is expected to be missed. Each path holds about 425 flip-flops besides its
        delay line, against an allocation of 320.
    * - 2.56 ns on every clock (make synth)
-     - Met with 3 ps to spare by the synthesis tool's layout estimate, on the time-of-day update. The
-       margin is thin, and by ideal clocks before repair the worst endpoint is at -177 ps. No layout has
-       been run, so the slow and fast corners after routing are not known.
+     - Met with 0 ps to spare by the synthesis tool's layout estimate, on the L2 correction add of an
+       egress path into R6. By ideal clocks before repair the worst endpoint is at -116 ps, on the
+       checksum sum behind the descriptor select, and the L2 add is at -109 ps. A path built alone (make
+       synth-path) has +21 ps by ideal clocks, on the same add. No layout has been run, so the slow and
+       fast corners after routing are not known.
    * - coverage and pnr make targets
      - Not present. They join once every unit runs at the top level. Gate-level simulation and the
        equivalence check of a netlist have not been run.
@@ -85,7 +88,7 @@ The targets and checks below have not been met or not yet run.
        at MAX_VLAN 0. The bytes outside the declared fields are proved only to depth 30 (about 23 words),
        only for frames that end with a terminate, and not at MAX_VLAN 1 or 2. The queue proof waits for
        the queue.
-   * - Mutants M023, M027 and M029 (reset values in agr_csum and agr_edit)
+   * - Mutants M023 and M027 (reset values in agr_csum and agr_edit)
      - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
        after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.
        An unbounded proof did not finish.
