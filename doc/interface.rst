@@ -169,10 +169,12 @@ The effect of a reset of one domain alone is given below.
      - Effect
    * - Core (i_rst_n)
      - Clears the time of day, the residence counter, the queue, all settings, counters and interrupt state.
-       Every follower loses lock. Every port's ingress settings become invalid until a commit completes.
-       Receive domains keep running. A frame cut by the reset is not completed.
+       Every follower loses lock within three receive cycles and acquires again after the reset (section
+       9.5.7). Every port's ingress settings become invalid until a commit completes. Receive domains keep
+       running. A frame cut by the reset is not completed.
    * - Receive (i_rx_rst_n[p])
-     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. Sets
+     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. The
+       follower acquires again after the reset and RX_LOCKED falls with LOCK_LOST. Sets
        the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
        port is dropped. The core and other ports keep running. No counter event is created or lost in the
        core by the reset itself.
@@ -519,20 +521,272 @@ into the seconds modulo 2^48.
 Ingress operand
 ---------------
 
-F is the port's follower counter in the sample cycle s, L the port's ingress latency and H the ingress hint of
-that start. The ingress correction operand is F − L − H modulo 2^64. Until the followers are built the ingress
-time is invalid (section 7.3).
+F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress latency
+and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The ingress time
+is valid for the frame when the follower is locked in cycle s (section 7.3).
+
+The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clock edge at which the start word is
+captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
+function of time. At each rising core edge R_cont equals the value that the counter takes at that edge, and
+between core edges it is linear. Once the follower is locked, every ingress operand is within 2.56 ns of its
+ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander. At offsets of 20 ppm and more the
+mean error over 200 µs of traffic is under 0.5 ns.
 
 Time followers
 --------------
 
-Each receive domain keeps a local copy of the residence counter, locked in frequency and phase to the core's
-by a PI loop over the Gray-coded counter bits 29:18 (4 ns units). The local copy is loaded once from a held
-snapshot, then corrected. Lock is declared when the filtered phase error stays within TF_LOCK_BOUND for
-TF_LOCK_COUNT cycles. Because bits 29:18 wrap every 16.384 µs, a receive clock that stops and resumes could
-look locked at a multiple of that period. Each receive domain therefore sends a heartbeat toggle to the core,
-and when the core sees none for 4 µs it holds that follower in acquisition until a new snapshot has been
-loaded. A follower that is not locked makes its port's ingress time invalid.
+Design
+~~~~~~
+
+Each port has a time follower in its receive domain (agr_tfollow) and a watch in the core (agr_tfwatch). The
+follower keeps a 64-bit counter F in 2^-16 ns, with no bits below that unit, and drives it on o_time. F
+advances at every receive edge by an increment of nominally 2.56 ns (167,772 units), which a PI loop corrects.
+The ideal value of F during the receive cycle that ends at edge t is R_cont(t), so F leads the counter value at
+the start of that cycle by one increment.
+
+The phase error is measured against bits 29:18 of the residence counter (4 ns units). The core sends them in
+Gray code from a register, and each follower samples them through three synchronizer stages. The mean lag of
+this crossing is removed from the compare. The compare sees the core counter only in 4 ns steps and only at
+receive edges. The 16-in-25 pattern of the coarse count averages the 4 ns step. The sampling phase within a
+core cycle cannot be seen, and the loop follows it as it drifts with the offset between the clocks, so F
+carries a sawtooth error of ±1.28 ns whose period is the beat period of the two clocks (25.6 µs at 100 ppm,
+128 µs at 20 ppm). Over many beat periods the sawtooth averages out. At an offset close to zero it is a static
+error of up to ±1.28 ns.
+
+F is loaded once from a snapshot of the residence counter, which agr_phc holds while its acknowledge is high.
+Its low 30 bits are then set from the coarse compare, and the loop takes over. The compare is unambiguous
+within half the 16.384 µs wrap of bits 29:18, and the snapshot supplies the bits above. A receive clock that
+stops for a whole number of wraps would leave F wrong by that many wraps with a compare that looks right. The
+follower therefore sends a heartbeat to the core, and the watch holds the follower in acquisition when the
+heartbeat stops, until the follower has loaded a snapshot taken after the hold rose.
+
+Every signal between the two domains passes a synchronizer, except the snapshot, which is held while the
+acknowledge is high. The crossings are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Stages
+     - Value in reset
+   * - Residence counter bits 29:18, Gray code
+     - core to follower
+     - 3
+     - 0
+   * - Core reset level
+     - core to follower
+     - 2
+     - 0 (in reset)
+   * - Hold
+     - core to follower
+     - 2
+     - 1
+   * - Snapshot acknowledge
+     - core to follower
+     - 2
+     - 1
+   * - Settings (TF_GAIN, TF_LOCK_BOUND bits 15:4, TF_LOCK_COUNT)
+     - core to follower
+     - 2
+     - register reset values
+   * - Snapshot request, heartbeat
+     - follower to core
+     - 2
+     - 0
+   * - Lock level
+     - follower to core
+     - 2
+     - 1
+
+The hold, acknowledge and lock chains reset high, so that only a low level seen after a reset counts.
+
+Acquisition
+~~~~~~~~~~~
+
+A follower leaves its receive reset, and the end of a core reset, in acquisition. It goes through the states
+below, in order. C is the binary value of the synchronized Gray code in the current receive cycle, and C·2^18
+the coarse time in 2^-16 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+     - Next state
+   * - WAIT
+     - o_snap_req low, integral term cleared
+     - REQUEST once the synchronized acknowledge is low
+   * - REQUEST
+     - o_snap_req high
+     - ALIGN when the synchronized acknowledge is high. F is loaded from i_snap at that edge and o_snap_req
+       falls
+   * - ALIGN
+     - Age check and phase set
+     - WAIT when A = (C·2^18 + 713,032 − F[29:0]) mod 2^30 is 2^24 (256 ns) or more. Otherwise, unless F
+       bits 29:24 or C bits 11:6 are all ones, F[29:0] becomes C·2^18 + 880,804 (13.44 ns, the mean lag plus
+       one increment) and the state is SETTLE. Bits 63:30 of F are kept
+   * - SETTLE
+     - Proportional loop only, for 512 cycles
+     - WAIT on a slip. At the end TRACK, or WAIT when the synchronized hold is high
+   * - TRACK
+     - Full loop and lock detection
+     - WAIT on a slip or when the synchronized hold is high
+
+The age check refuses a snapshot that is older than 256 ns by the time it is used, and the wait near bit 29
+keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip is
+a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT, so
+it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested before
+the hold rose, so that snapshot is discarded too.
+
+Loop
+~~~~
+
+In every receive cycle the phase error is
+
+   e = (C·2^18 + 713,032 − F[29:0]) mod 2^30, as a signed 30-bit value,
+
+saturated to −2^19 and 2^19 − 1. The constant 713,032 (10.88 ns) is the mean lag of the compared bits behind
+R_cont at the edge that F targets. It is the sum of two receive cycles of synchronizer behind the compare, the
+one-increment lead of F, half a core cycle of sampling phase (1.28 ns) and the mean truncation of the 16-in-25
+pattern (1.92 ns).
+
+The error is registered and feeds the terms below one cycle later. Each shift rounds half up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Value
+   * - Proportional term P
+     - round(e / 2^kp) with kp = max(KP_SHIFT, 3), in SETTLE and TRACK, else 0
+   * - Integral I
+     - I + round(e / 2^ki) with ki = max(KI_SHIFT, 10), saturated to −256 and 255, updated in TRACK only,
+       cleared in WAIT
+   * - Increment
+     - 167,772 + I + P, registered, so it is added to F in the following cycle
+
+The smallest shifts keep the increment between 1.5 and 3.6 ns, so F never runs backward, and keep the integral
+term narrow. At the reset gains (KP_SHIFT 6, KI_SHIFT 14) the loop is critically damped with a time constant
+of 128 receive cycles. The integral range of ±256 units covers ±1,500 ppm.
+
+Lock
+~~~~
+
+The lock detector works on a filtered error φ in 2^-12 ns, cleared at the phase set and updated in SETTLE and
+TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ floor(TF_LOCK_BOUND /
+16), so bits 3:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
+response to a step of the sampling phase, so the sawtooth of section 9.5.1 does not take the follower out of
+lock. The filter and the reset bound are matched to the reset gains, and slower gains need a larger bound.
+
+A lock counter is loaded with TF_LOCK_COUNT at the start of TRACK. In each TRACK cycle it counts down to zero
+while the error is in bound and is loaded again when it is not. The rules for o_locked are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - o_locked
+   * - TRACK cycle in bound with the counter at zero
+     - Set at the end of that cycle, so lock follows TF_LOCK_COUNT + 1 cycles in bound in a row
+   * - TRACK cycle out of bound
+     - Cleared at the end of that cycle
+   * - Slip, synchronized hold high, or any state but TRACK
+     - Cleared at the end of that cycle
+   * - Receive reset, or the synchronized core reset low
+     - Cleared while the reset is seen
+
+The ingress time of the port is valid exactly while o_locked is high.
+
+Heartbeat, hold and lock status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+o_heartbeat is bit 25 of F, which changes every 512 ns of follower time. Because the increment stays between
+1.5 and 3.6 ns, it changes at least once every 342 receive cycles (876 ns). It is 0 while the receive domain is
+in reset.
+
+The watch counts core cycles in a timer that restarts in every cycle in which the synchronized heartbeat
+differs from its value in the previous cycle, or in which the port's acknowledge rises. An acknowledge can only
+rise for a follower whose clock runs. When 1,563 cycles in a row pass without a restart, o_hold rises at the
+next edge. o_hold falls at the edge after a cycle in which the port's acknowledge rises (high after a low
+cycle), which agr_phc gives only to a request of that port. The watch passes the follower's request to agr_phc
+through its synchronizer. While the follower sees the hold, it is in acquisition and never locked.
+
+RX_LOCKED is the follower's synchronized lock level, registered, and reads 0 in every cycle in which o_hold is
+high. After the core reset, and after each hold, the synchronized lock level must have been seen low before
+RX_LOCKED can read 1 again, so that a lock level from before the reset or the clock stop is never trusted. The
+LOCK_LOST cause is set by a one-cycle pulse in the first cycle in which RX_LOCKED reads 0 after reading 1. The
+core reset clears RX_LOCKED without a pulse.
+
+Settings
+~~~~~~~~
+
+The follower takes TF_GAIN, bits 15:4 of TF_LOCK_BOUND and TF_LOCK_COUNT through two synchronizer stages and
+one more register. It uses the registered value only in a cycle in which that value equals the synchronized
+one. In any other cycle the proportional term is 0, and the integral term, the lock counter and o_locked keep
+their values. A write that completes at core edge E is therefore in use from the third or fourth receive edge
+after E on, and the loop and lock detector pause for at most two cycles before that. The register reset values are
+KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+
+Resets and special cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The behaviour of a follower and its watch in the cases below is part of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Effect
+   * - Receive reset
+     - F is cleared, the follower is in WAIT with o_locked, o_snap_req and o_heartbeat low from the first
+       reset edge. RX_LOCKED falls within four core cycles with LOCK_LOST. A receive reset of more than
+       4 µs raises the hold, which the first acknowledge after the reset clears. After the reset the follower
+       acquires again
+   * - Core reset
+     - The watch and agr_phc restart. The follower sees the core reset through its synchronizer, so for up to
+       three receive cycles after the reset is asserted it can still report lock with a time of the counter
+       before the reset. It then returns to WAIT and stays there until the reset has ended. F keeps counting,
+       so the heartbeat continues
+   * - Load, step or slew of the time of day
+     - No effect. The residence counter is never loaded, stepped or slewed
+   * - Write to PHC_INCR_NS
+     - The residence counter changes its rate, which the follower follows as a change of offset. Changes
+       within ±1,500 ppm stay within the integral range
+   * - Receive clock stops for less than 4 µs
+     - F stops with it. After the clock resumes, o_locked stays high for up to four receive cycles with a
+       time that is late by the length of the stop. The compare then sees a slip and the follower acquires
+       again. A stop so short that the error stays under 8 ns is corrected by the loop instead, and lock is
+       lost only if the filtered error leaves the bound
+   * - Receive clock stops for 4 µs or more
+     - The watch raises the hold and RX_LOCKED falls with LOCK_LOST. After the clock resumes, o_locked stays
+       high for up to two receive cycles with a late time, until the hold is seen. The follower then acquires
+       with a new snapshot. It never stays locked, whatever the length of the stop
+   * - Receive clock stops while an acknowledge is high
+     - agr_phc keeps the acknowledge and the snapshot while the request stays high. The follower may load that
+       snapshot when its clock resumes, but a stop of 4 µs or more also raises the hold, which sends the
+       follower back to WAIT before it can lock, and a shorter stop fails the age check
+
+In the windows above, a frame whose start falls in those receive cycles gets a wrong ingress time while the
+time is reported valid.
+
+Acquisition and accuracy
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the reset settings, a follower locks about 4,620 receive cycles (11.8 µs, about 4,620 core cycles) after the
+end of its receive reset or of the core reset. This is about ten cycles of handshake, one cycle of phase set,
+512 cycles of SETTLE and 4,097 cycles in bound. A wait near the wrap of bit 29 adds up to about 200 cycles
+(0.5 µs). The same time applies at every offset from −100 to +100 ppm, because the phase set leaves only the
+sampling error and the proportional loop removes it within SETTLE.
+
+The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left by
+the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
+residence counter's 16 hidden bits have drifted against the 0.16 ns pattern (after seconds at the reset
+increment). These figures were measured by a simulation of agr_phc, agr_tfwatch and agr_tfollow alone, which
+is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm of
+10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and a
+mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
+1.16 ns, depending on the phase.
 
 Settings and commit
 ===================
@@ -560,8 +814,530 @@ Each counter is 32 bits and wraps. Ingress events cross to the core as one toggl
 reset of one side nor the start of traffic creates or loses a count: the core takes a new baseline without
 counting when it leaves reset and while the port's receive domain is in reset.
 
+The counters of one kind form a ring that moves on by one port every core cycle. Each port keeps a pending
+count per kind, and one adder per kind adds it as the port's counter passes. An egress event therefore shows
+in a counter read whose access cycle starts NUM_PORTS + 1 or more core cycles after the cycle of its o_events
+pulse. An ingress event first crosses into the core, which takes at most five core cycles after the receive
+edge that ends its pulse. No count is lost while the events of each egress path are at least three core
+cycles apart and those of each ingress path at least three receive cycles apart. A path gives at most one
+event per frame, and frames of 64 bytes and more are at least nine words apart, so line rate on every path
+is counted exactly.
+
 o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
 writing one. A set event in the same cycle as a clearing write leaves the bit set.
+
+<<<<<<< ours
+Event unit
+==========
+
+The event unit runs on the core clock. It drives the one-pulse-per-second output o_pps and the strobe
+o_strobe from the time of day, and it time-stamps edges of the two event inputs into the timestamp queue.
+Both outputs leave flip-flops. A core reset disarms the strobe, ends a running pulse and clears every setting
+of the unit. No other reset affects it.
+
+In this section T_k is the time of day taken at core edge E_k and visible in cycle k, I is the increment in
+force and r is the largest slew amount per edge (PHC_SLEW_RATE in nanoseconds, zero when no slew runs).
+The unit works on T and I truncated to 2^-8 ns. Its rules assume an increment from 1 ns to 4 ns.
+
+Output edges
+------------
+
+An output pulse for a target time t is decided on the time of day of one cycle and leaves a flip-flop two
+edges later. The unit therefore uses the lead L = 2 × I + floor(I / 2), both terms in 2^-8 ns, and says that
+t is reached in cycle n when T_n + L ≥ t. The pulse rises at E_{n+2}, where n is the first cycle in which t is
+reached.
+
+When no load or step takes effect at E_{n+1} or E_{n+2} and the increment does not change between E_n and
+E_{n+2}, the error e = T_{n+2} − t of the rising edge is bounded as shown below. Without a slew the pulse
+therefore rises at the core edge whose time of day is nearest the target.
+=======
+Two-step queue
+==============
+
+Entries and sources
+-------------------
+
+The queue holds TSQ_DEPTH entries that every port shares. An entry is a tag in the TSQ_TAG layout and a time
+word in the TSQ_TIME layout. Only the bits that can be non-zero are stored, so the PORT field takes
+max(clog2(NUM_PORTS), 1) bits and an entry is 63 bits at four ports and 64 bits at eight. The sources and the
+fields they give are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Offered
+     - Tag
+     - Time word
+   * - Egress path of port p
+     - o_ts_valid pulse
+     - KIND 0, DIR 0, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
+     - Seconds bits 1:0 and nanoseconds of the egress time-of-day operand
+   * - Ingress path of port p
+     - o_ts_valid pulse, through the port's mailbox
+     - KIND 0, DIR 1, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
+     - Ingress time (section 12.3)
+   * - Event input e
+     - Capture pulse of agr_event
+     - KIND 1, DIR 0, PORT e, TYPE, DOMAIN and SEQ_ID zero
+     - Captured time word
+
+STEP is set when the step epoch of the entry differs from the core step epoch in the entry's intake cycle. The
+entry's epoch is the one that the path sampled in the frame's sample cycle, or the one that agr_event gave
+with the capture.
+
+Intake
+------
+
+Each egress path and each event input has a one-entry holding register, and each ingress path has a mailbox
+(section 12.4). A source that offers an entry while its holding register still waits drops the new entry and
+counts it, and the waiting entry keeps its place. When the waiting entry is granted in the same cycle, the new
+entry takes the register.
+
+An arbiter grants one entry per cycle in a fixed order: the mailboxes of ports 0 to NUM_PORTS−1, then the
+egress holding registers of ports 0 to NUM_PORTS−1, then event inputs 0 and 1. A mailbox entry can therefore
+wait at most NUM_PORTS−1 cycles. Every entry then passes the same pipeline, so entries are written in the
+order of their grants. The cycle numbers used by verification are given below, counted from the cycle g of
+the grant.
+>>>>>>> theirs
+
+.. list-table::
+   :header-rows: 1
+
+<<<<<<< ours
+   * - Case
+     - Bound of e
+   * - No slew
+     - −I/2 ≤ e < I/2 + 1/64 ns
+   * - Slew running
+     - −I/2 − 2r ≤ e < I/2 + 3r + 1/64 ns
+
+One pulse per second
+--------------------
+
+Let A_n hold when the nanoseconds and fraction of T_n plus L reach 10^9 ns, that is when the next whole
+second is reached in cycle n. o_pps rises at E_{n+2} when A_n holds, A_{n−1} does not and E_n is not a load
+or step edge. It then stays high for PPS_WIDTH core cycles. With PPS_WIDTH = 0 o_pps stays low, and the PPS
+interrupt cause is still set once a second. The PPS cause is set in the same way whatever the width, one
+cycle after o_pps rises.
+
+Only counting produces a pulse. A load or step that lands within L before a whole second, or that passes
+over it, gives no pulse for that second. A load or step backwards gives a second that has already been
+announced a second pulse when the time of day counts through it again. A PPS_WIDTH write applies from the
+next pulse on, and a pulse that starts while one is still high starts its width again.
+
+Strobe
+------
+
+The strobe produces one-cycle pulses at a start time and then every STROBE_PERIOD nanoseconds. The start is
+STROBE_SEC (seconds 31:0) and STROBE_NSEC. The targets are t_0 = start and t_{j+1} = t_j + STROBE_PERIOD,
+carried from nanoseconds into seconds at 10^9, so a period that divides a second keeps the pulses aligned
+to the epoch of the time of day. Each pulse rises by the rule of the output edges. While the strobe is armed,
+STROBE_SEC and STROBE_NSEC read the target of the next pulse, and from the second cycle after a pulse they
+hold the next target.
+
+Target seconds are compared modulo 2^32 with seconds 31:0 of the time of day, and seconds 47:32 of the time
+of day are ignored. A target whose seconds are 2^31 or more ahead of the time-of-day seconds, modulo 2^32,
+counts as reached, so such a start is missed at arming.
+
+The strobe is controlled as listed below. E is the edge that ends the access phase of the write.
+=======
+   * - Cycle
+     - Event
+   * - c, c+1
+     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1
+   * - g
+     - Grant. A mailbox entry is granted in the first cycle in which its core side shows it, unless an
+       earlier mailbox in the order is granted
+   * - g+1
+     - Intake cycle. The time of day, the residence counter and the step epoch of this cycle are used
+   * - g+3
+     - Write, or refusal when COUNT equals TSQ_DEPTH in this cycle. TSQ_PUSH or TSQ_DROP is raised
+   * - g+4
+     - COUNT includes the entry, and a TSQ_TAG read can return it
+
+A TSQ_TAG read in the write cycle does not make room for the entry: a queue that is full at the start of the
+cycle refuses it. The read pops the head as it was before the write, so an empty queue answers that read
+with PSLVERR and holds the new entry afterwards.
+
+Ingress time
+------------
+
+Let T and R be the time of day and the residence counter in the intake cycle and a the ingress correction
+operand of the frame. Only bits 39:8 of R and a are used (2^-8 ns units). The residence since arrival is
+d = (R[39:8] − a[39:8]) mod 2^32, taken as a signed 32-bit number, so it covers ±8.38 ms. The time word is then
+computed as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - Fine time
+     - y = (T.nsec × 256 + T.frac[31:24]) − d
+   * - Nanoseconds
+     - n = floor((y + 128) / 256), so a tie rounds up
+   * - Borrow
+     - n < 0 gives n + 10^9 and seconds bits 1:0 minus 1, modulo 4
+   * - Carry
+     - n ≥ 10^9 gives n − 10^9 and seconds bits 1:0 plus 1, modulo 4
+   * - Time word
+     - Seconds bits 1:0 of T with the borrow or carry, and n
+
+Because T and R advance by the same increment, the result does not depend on the intake cycle as long as no
+load, step or slew falls between arrival and intake. The truncation of T and R to 2^-8 ns can still move a
+result by 1 ns when y + 128 lies within 2^-8 ns of a multiple of 256. Egress and event time words take the
+same fold with d = 0, which leaves every nanoseconds value below 10^9 unchanged.
+
+Ingress mailbox
+---------------
+
+The receive side of the mailbox captures the entry in the cycle of o_ts_valid: the tag fields, bits 39:8 of
+o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
+two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
+side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
+free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
+
+An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
+the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,
+which frames of 64 bytes or more always give.
+
+Drops and interrupts
+--------------------
+
+TSQ_DROPS counts every dropped entry: a refusal by a full queue, a new entry at a waiting holding register and
+a new entry at a mailbox that is not free. Several drops in one cycle add their number. The count is 32 bits,
+wraps and is cleared only by the core reset. TSQ_DROP is raised in every cycle with at least one drop and
+TSQ_PUSH in every cycle with a write.
+
+Queue resets
+------------
+
+The effect of each reset on the queue is given below. The mailbox relies on the minimum reset lengths of
+section 3.
+>>>>>>> theirs
+
+.. list-table::
+   :header-rows: 1
+
+<<<<<<< ours
+   * - Event
+     - Effect
+   * - STROBE_CTRL write with ARM = 1 while disarmed
+     - Armed at E. If the start is already reached in the access cycle, the start counts as missed
+   * - STROBE_CTRL write with ARM = 1 while armed
+     - No effect
+   * - STROBE_CTRL write with ARM = 0
+     - Disarmed at E. A pulse that would rise at E or later is not produced, and STROBE_DISARM is not set
+   * - Pulse with STROBE_PERIOD = 0
+     - The strobe disarms at the pulse edge (one-shot)
+   * - Pulse with STROBE_PERIOD from 32 to 10^9
+     - The target advances by the period and the strobe stays armed
+   * - Write to STROBE_SEC, STROBE_NSEC or STROBE_PERIOD while armed
+     - Refused with PSLVERR
+   * - STROBE_NSEC write of 10^9 or more
+     - Refused with PSLVERR
+   * - STROBE_PERIOD write from 1 to 31 or above 10^9
+     - Refused with PSLVERR
+
+A target is missed when it is first reached through a load or step edge rather than by counting, or at
+arming. The strobe then disarms without a pulse and sets the STROBE_DISARM interrupt cause. ARM reads 0 and
+the cause is set at most eight core cycles after the load or step edge, or after E for a missed start. A
+load or step backwards keeps the schedule, and the next pulse comes when the time of day reaches its target
+again. A slew does not disarm the strobe. The pulses follow the slewed time of day, within the bound of the
+output edges. The shortest period of 32 ns covers the cycles that the unit needs to advance a target, so
+counting alone never misses one.
+
+Event inputs
+------------
+
+Each event input passes a two-flip-flop synchronizer. EVENT_CTRL selects per input whether it is captured
+and on which edge. Let the input change at time τ and let E_a be the first core edge after τ, at which the
+first synchronizer stage takes the new level. The edge is seen in cycle a+1, and when it is the selected
+edge of an enabled input the unit drives a one-cycle pulse on o_capture_valid in cycle a+2 and sets the EVENT
+interrupt cause one cycle later. The capture carries the time and step epoch below.
+=======
+   * - Reset
+     - Effect on the queue
+   * - Core
+     - Clears the queue, the holding registers, the pipeline, TSQ_TIME, TSQ_DROPS and the core side of every
+       mailbox. Each receive side sees the core reset through a two-stage synchronizer and drops its held
+       entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
+       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
+   * - Receive, port p
+     - Drops the entry in port p's mailbox and does not count it, unless the core had granted it before the
+       reset reached the core side (two or three core cycles). The receive side takes no entry during the reset
+       or in the first four cycles after it, and counts none. While the receive side is in reset, the core side
+       follows its request toggle, so no entry appears when the reset ends. Other ports are not affected.
+
+No source can create an entry in the queue by a reset alone, and no entry is written twice.
+
+Block interface
+---------------
+
+The ports of agr_tsq are listed below. Every port is in the core domain.
+>>>>>>> theirs
+
+.. list-table::
+   :header-rows: 1
+
+<<<<<<< ours
+   * - Output
+     - Value
+   * - o_capture_time
+     - C = T_{a+1} − 1.5 × I rounded to the nearest nanosecond, as seconds 1:0 and nanoseconds
+   * - o_capture_epoch
+     - The binary step epoch visible in cycle a+1
+
+The change lies within the increment before E_a, and C removes the synchronizer delay to the middle of that
+increment. Let τ also denote the time of day at the change, taken as linear between core edges. When no
+load or step takes effect at E_a or E_{a+1} and the increment does not change, the capture error is bounded
+by abs(C − τ) ≤ I/2 + 0.5 ns + 1/128 ns + 2r. At the reset increment without a slew this is 1.79 ns. A change
+at or near a core edge may be taken by either edge, and the bound holds for both. A load or step at E_a or
+E_{a+1} gives C in the new time scale together with the new epoch.
+
+Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
+carry the same time. Edges seen in cycles 1 and 2 after the core reset, numbered as for the time-of-day
+clock, are ignored while the synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
+=======
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_clk, i_rst_n
+     - in
+     - 1, 1
+     - Core clock and reset
+   * - i_reg, o_reg_rdata, o_reg_err
+     - in, out, out
+     - reg_req_t, 32, 1
+     - Register request for offsets 0x180 to 0x18C, with combinational read data and PSLVERR
+   * - o_push, o_drop
+     - out
+     - 1, 1
+     - TSQ_PUSH and TSQ_DROP pulses
+   * - i_tod, i_res, i_epoch
+     - in
+     - tod_t, corr_t, epoch_t
+     - Time of day, residence counter and binary step epoch
+   * - i_tx_valid, i_tx_desc, i_tx_tod, i_tx_epoch
+     - in
+     - 1, frame_desc_t, tod_ns_t, epoch_t per port
+     - Egress timestamp outputs of each path
+   * - i_rx_valid, i_rx_tag, i_rx_corr, i_rx_epoch
+     - in
+     - 1, tsq_tag_t, corr_t, epoch_t per port
+     - Core side of each mailbox. The entry is offered while i_rx_valid is high, and only TYPE, DOMAIN,
+       SEQ_ID and bits 39:8 of i_rx_corr are read. The mailbox lowers i_rx_valid in the cycle after
+       o_rx_take, and a level that stays high offers the next entry
+   * - o_rx_take
+     - out
+     - 1 per port
+     - Grant of a mailbox entry, one cycle
+   * - i_rx_drop
+     - in
+     - 1 per port
+     - One dropped ingress entry, one cycle
+   * - i_event_valid, i_event_time, i_event_epoch
+     - in
+     - 1, tsq_time_t, epoch_t per input
+     - Event captures of agr_event
+>>>>>>> theirs
+
+Two-step queue
+==============
+
+Entries and sources
+-------------------
+
+The queue holds TSQ_DEPTH entries that every port shares. An entry is a tag in the TSQ_TAG layout and a time
+word in the TSQ_TIME layout. Only the bits that can be non-zero are stored, so the PORT field takes
+max(clog2(NUM_PORTS), 1) bits and an entry is 63 bits at four ports and 64 bits at eight. The sources and the
+fields they give are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Offered
+     - Tag
+     - Time word
+   * - Egress path of port p
+     - o_ts_valid pulse
+     - KIND 0, DIR 0, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
+     - Seconds bits 1:0 and nanoseconds of the egress time-of-day operand
+   * - Ingress path of port p
+     - o_ts_valid pulse, through the port's mailbox
+     - KIND 0, DIR 1, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
+     - Ingress time (section 12.3)
+   * - Event input e
+     - Capture pulse of agr_event
+     - KIND 1, DIR 0, PORT e, TYPE, DOMAIN and SEQ_ID zero
+     - Captured time word
+
+STEP is set when the step epoch of the entry differs from the core step epoch in the entry's intake cycle. The
+entry's epoch is the one that the path sampled in the frame's sample cycle, or the one that agr_event gave
+with the capture.
+
+Intake
+------
+
+Each egress path and each event input has a one-entry holding register, and each ingress path has a mailbox
+(section 12.4). A source that offers an entry while its holding register still waits drops the new entry and
+counts it, and the waiting entry keeps its place. When the waiting entry is granted in the same cycle, the new
+entry takes the register.
+
+An arbiter grants one entry per cycle in a fixed order: the mailboxes of ports 0 to NUM_PORTS−1, then the
+egress holding registers of ports 0 to NUM_PORTS−1, then event inputs 0 and 1. A mailbox entry can therefore
+wait at most NUM_PORTS−1 cycles. Every entry then passes the same pipeline, so entries are written in the
+order of their grants. The cycle numbers used by verification are given below, counted from the cycle g of
+the grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - c, c+1
+     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1
+   * - g
+     - Grant. A mailbox entry is granted in the first cycle in which its core side shows it, unless an
+       earlier mailbox in the order is granted
+   * - g+1
+     - Intake cycle. The time of day, the residence counter and the step epoch of this cycle are used
+   * - g+3
+     - Write, or refusal when COUNT equals TSQ_DEPTH in this cycle. TSQ_PUSH or TSQ_DROP is raised
+   * - g+4
+     - COUNT includes the entry, and a TSQ_TAG read can return it
+
+A TSQ_TAG read in the write cycle does not make room for the entry: a queue that is full at the start of the
+cycle refuses it. The read pops the head as it was before the write, so an empty queue answers that read
+with PSLVERR and holds the new entry afterwards.
+
+Ingress time
+------------
+
+Let T and R be the time of day and the residence counter in the intake cycle and a the ingress correction
+operand of the frame. Only bits 39:8 of R and a are used (2^-8 ns units). The residence since arrival is
+d = (R[39:8] − a[39:8]) mod 2^32, taken as a signed 32-bit number, so it covers ±8.38 ms. The time word is then
+computed as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - Fine time
+     - y = (T.nsec × 256 + T.frac[31:24]) − d
+   * - Nanoseconds
+     - n = floor((y + 128) / 256), so a tie rounds up
+   * - Borrow
+     - n < 0 gives n + 10^9 and seconds bits 1:0 minus 1, modulo 4
+   * - Carry
+     - n ≥ 10^9 gives n − 10^9 and seconds bits 1:0 plus 1, modulo 4
+   * - Time word
+     - Seconds bits 1:0 of T with the borrow or carry, and n
+
+Because T and R advance by the same increment, the result does not depend on the intake cycle as long as no
+load, step or slew falls between arrival and intake. The truncation of T and R to 2^-8 ns can still move a
+result by 1 ns when y + 128 lies within 2^-8 ns of a multiple of 256. Egress and event time words take the
+same fold with d = 0, which leaves every nanoseconds value below 10^9 unchanged.
+
+Ingress mailbox
+---------------
+
+The receive side of the mailbox captures the entry in the cycle of o_ts_valid: the tag fields, bits 39:8 of
+o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
+two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
+side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
+free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
+
+An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
+the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,
+which frames of 64 bytes or more always give.
+
+Drops and interrupts
+--------------------
+
+TSQ_DROPS counts every dropped entry: a refusal by a full queue, a new entry at a waiting holding register and
+a new entry at a mailbox that is not free. Several drops in one cycle add their number. The count is 32 bits,
+wraps and is cleared only by the core reset. TSQ_DROP is raised in every cycle with at least one drop and
+TSQ_PUSH in every cycle with a write.
+
+Queue resets
+------------
+
+The effect of each reset on the queue is given below. The mailbox relies on the minimum reset lengths of
+section 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect on the queue
+   * - Core
+     - Clears the queue, the holding registers, the pipeline, TSQ_TIME, TSQ_DROPS and the core side of every
+       mailbox. Each receive side sees the core reset through a two-stage synchronizer and drops its held
+       entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
+       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
+   * - Receive, port p
+     - Drops the entry in port p's mailbox and does not count it, unless the core had granted it before the
+       reset reached the core side (two or three core cycles). The receive side takes no entry during the reset
+       or in the first four cycles after it, and counts none. While the receive side is in reset, the core side
+       follows its request toggle, so no entry appears when the reset ends. Other ports are not affected.
+
+No source can create an entry in the queue by a reset alone, and no entry is written twice.
+
+Block interface
+---------------
+
+The ports of agr_tsq are listed below. Every port is in the core domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - i_clk, i_rst_n
+     - in
+     - 1, 1
+     - Core clock and reset
+   * - i_reg, o_reg_rdata, o_reg_err
+     - in, out, out
+     - reg_req_t, 32, 1
+     - Register request for offsets 0x180 to 0x18C, with combinational read data and PSLVERR
+   * - o_push, o_drop
+     - out
+     - 1, 1
+     - TSQ_PUSH and TSQ_DROP pulses
+   * - i_tod, i_res, i_epoch
+     - in
+     - tod_t, corr_t, epoch_t
+     - Time of day, residence counter and binary step epoch
+   * - i_tx_valid, i_tx_desc, i_tx_tod, i_tx_epoch
+     - in
+     - 1, frame_desc_t, tod_ns_t, epoch_t per port
+     - Egress timestamp outputs of each path
+   * - i_rx_valid, i_rx_tag, i_rx_corr, i_rx_epoch
+     - in
+     - 1, tsq_tag_t, corr_t, epoch_t per port
+     - Core side of each mailbox. The entry is offered while i_rx_valid is high, and only TYPE, DOMAIN,
+       SEQ_ID and bits 39:8 of i_rx_corr are read. The mailbox lowers i_rx_valid in the cycle after
+       o_rx_take, and a level that stays high offers the next entry
+   * - o_rx_take
+     - out
+     - 1 per port
+     - Grant of a mailbox entry, one cycle
+   * - i_rx_drop
+     - in
+     - 1 per port
+     - One dropped ingress entry, one cycle
+   * - i_event_valid, i_event_time, i_event_epoch
+     - in
+     - 1, tsq_time_t, epoch_t per input
+     - Event captures of agr_event
 
 Register map
 ============
@@ -675,7 +1451,7 @@ The global registers are listed below.
      - STROBE_DISARM
      - W1C
      - 0
-     - A load or step disarmed the strobe
+     - A strobe target was missed and the strobe disarmed
    * - 6
      - LOCK_LOST
      - W1C
@@ -685,7 +1461,7 @@ The global registers are listed below.
      - PPS
      - W1C
      - 0
-     - A second boundary passed
+     - A 1PPS pulse started, whatever PPS_WIDTH
    * - 8
      - EVENT
      - W1C
@@ -1102,18 +1878,18 @@ The follower registers are listed below.
    * - 0x140
      - TF_GAIN
      - RW
-     - 0x0
+     - 0xE06
      - Loop gains
    * - 0x144
      - TF_LOCK_BOUND
      - RW
-     - 0x0
+     - 0x8000
      - Lock bound in 2^-16 ns
    * - 0x148
      - TF_LOCK_COUNT
      - RW
-     - 0x0
-     - Lock count in cycles
+     - 0x1000
+     - Lock count in receive cycles
 
 .. list-table:: TF_GAIN fields
    :header-rows: 1
@@ -1126,13 +1902,13 @@ The follower registers are listed below.
    * - 4:0
      - KP_SHIFT
      - RW
-     - 0
-     - Proportional gain 2^-KP_SHIFT
+     - 6
+     - Proportional gain 2^-KP_SHIFT. Values below 3 act as 3
    * - 12:8
      - KI_SHIFT
      - RW
-     - 0
-     - Integral gain 2^-KI_SHIFT
+     - 14
+     - Integral gain 2^-KI_SHIFT. Values below 10 act as 10
 
 .. list-table:: TF_LOCK_BOUND fields
    :header-rows: 1
@@ -1145,8 +1921,8 @@ The follower registers are listed below.
    * - 15:0
      - BOUND
      - RW
-     - 0
-     - Lock bound
+     - 0x8000
+     - Lock bound. Bits 3:0 are ignored
 
 .. list-table:: TF_LOCK_COUNT fields
    :header-rows: 1
@@ -1159,7 +1935,7 @@ The follower registers are listed below.
    * - 15:0
      - COUNT
      - RW
-     - 0
+     - 4096
      - Lock count
 
 The queue registers are listed below. A read of TSQ_TAG pops the head entry and latches its time word into
@@ -1272,6 +2048,20 @@ on an empty queue returns zero with PSLVERR and pops nothing.
      - 0
      - Seconds bits 1:0
 
+.. list-table:: TSQ_DROPS fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 31:0
+     - COUNT
+     - RO
+     - 0
+     - Dropped entries, wraps
+
 The event registers are listed below.
 
 .. list-table:: Event registers
@@ -1291,12 +2081,12 @@ The event registers are listed below.
      - STROBE_SEC
      - RW
      - 0x0
-     - Strobe start seconds 31:0
+     - Strobe start seconds 31:0, next target while armed
    * - 0x1C8
      - STROBE_NSEC
      - RW
      - 0x0
-     - Strobe start nanoseconds
+     - Strobe start nanoseconds, next target while armed
    * - 0x1CC
      - STROBE_PERIOD
      - RW
@@ -1306,7 +2096,7 @@ The event registers are listed below.
      - STROBE_CTRL
      - RW
      - 0x0
-     - Strobe arm
+     - Strobe arm and state
    * - 0x1D4
      - EVENT_CTRL
      - RW
@@ -1325,7 +2115,21 @@ The event registers are listed below.
      - WIDTH
      - RW
      - 0
-     - Pulse width in core cycles
+     - Pulse width in core cycles. 0 keeps o_pps low
+
+.. list-table:: STROBE_SEC fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 31:0
+     - SEC
+     - RW
+     - 0
+     - Start or next target seconds 31:0. Seconds 47:32 are not compared
 
 .. list-table:: STROBE_NSEC fields
    :header-rows: 1
@@ -1339,7 +2143,7 @@ The event registers are listed below.
      - NSEC
      - RW
      - 0
-     - Start nanoseconds
+     - Start or next target nanoseconds, below 10^9
 
 .. list-table:: STROBE_PERIOD fields
    :header-rows: 1
@@ -1353,7 +2157,7 @@ The event registers are listed below.
      - PERIOD
      - RW
      - 0
-     - Period in nanoseconds
+     - Period in nanoseconds, 0 for a single pulse or 32 to 10^9
 
 .. list-table:: STROBE_CTRL fields
    :header-rows: 1
@@ -1367,7 +2171,7 @@ The event registers are listed below.
      - ARM
      - RW
      - 0
-     - Write 1 to arm. Reads 1 while armed
+     - Write 1 to arm and 0 to disarm. Reads 1 while armed
 
 .. list-table:: EVENT_CTRL fields
    :header-rows: 1
