@@ -63,12 +63,13 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 82,787 cells. The eight paths take 63,773, mostly the FCS matrices and
-       the correction and checksum adders, and the queue with its mailboxes 10,234.
+     - Missed. make synth reports 89,570 cells. The eight paths take 63,247 (about 7,620 an egress path
+       and 8,194 an ingress path), mostly the FCS matrices, the delay line and the correction and checksum
+       adders, the queue with its mailboxes 10,488 and the four followers 5,752.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,847 without the followers and the event unit. The queue holds 2,577
-       (2,016 of them storage) and the four mailboxes 304. Each path holds about 430 flip-flops besides
-       its delay line, against an allocation of 320.
+     - Missed. make synth reports 13,722. The queue holds 2,645 (2,016 of them storage), the four
+       mailboxes 308 and the four followers 1,220. Each path holds about 480 flip-flops besides its delay
+       line, against an allocation of 320.
    * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
      - Missed. The block reports 9,502 cells and 2,645 flip-flops. The storage wrapper alone, built as
        flip-flops at 32 entries of 63 bits, takes 7,137 cells, because every stored bit needs a hold
@@ -84,9 +85,11 @@ The targets and checks below have not been met or not yet run.
        counted. Without that late resolution it is free within 8 cycles. The mailbox has no proof,
        and it was simulated only with ideal synchronizers, outside the test suite.
    * - 2.56 ns on every clock (make synth)
-     - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
-       thin, and by ideal clocks before repair the worst endpoint is at -169 ps. No layout has
-       been run, so the slow and fast corners after routing are not known.
+     - Met with 0 ps to spare by the synthesis tool's layout estimate, in an ingress path. By ideal
+       clocks before repair the worst endpoint is at -297 ps, on the ingress checksum sum behind the
+       descriptor select of agr_edit, where the select's fan-out alone takes about 0.6 ns. A path built
+       alone (make synth-path) has +21 ps, on the L2 correction add into R6. No layout has been run, so
+       the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
        and the same for agr_tfwatch) reports 1,370 cells and 305 flip-flops for agr_tfollow and 84 cells
