@@ -124,10 +124,41 @@ The targets and checks below have not been met or not yet run.
        agr_tsq alone at two ports and depths 4 and 6, with the write data of the pipeline left as the
        design computes it but not checked against the sources. The ingress time arithmetic, the tag fields
        and the mailbox crossing have no proof.
-   * - Mutants M023 and M027 (reset values in agr_csum and agr_edit)
-     - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
-       after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.
-       An unbounded proof did not finish.
-   * - Mutants M001 and M022
-     - Waived as equivalent by reasoning, with the reasons in dv/mutants/waivers.txt. No waiver is left for
+   * - Mutant M027 (reset value in agr_edit)
+     - It survives its test and is accepted by an equivalence proof of agr_path bounded to 12 cycles after
+       reset (dv/mutants/proofs). An unbounded proof did not finish. On an egress path the value is read
+       once, in the cycle after the first start reaches R5 and before the settings sample, when no field
+       leaves. M029 (the frame status of agr_place) is cleared by one statement at reset and at a frame
+       start, so its fault now reaches every frame and tb_agr_path catches it. M023 (a reset value in
+       agr_csum) is proved equal to the product without a bound.
+   * - Mutant M022
+     - Waived as equivalent by reasoning, with the reason in dv/mutants/waivers.txt. One waiver is left for
        later draws.
+   * - At most 1,100 cells for agr_fcs and 700 for agr_csum in one path (make synth-path)
+     - Missed. make synth-path reports 1,368 cells for agr_fcs and 879 for agr_csum. The FCS unit holds
+       three four-byte advances (one of them on two lanes), a two-byte and a one-byte advance, and the
+       output lanes. The checksum unit holds one shared carry-save tree and end-around add.
+   * - Paths into R6 through agr_edit and agr_fcs (make synth-path)
+     - By ideal clocks before repair they end up to 48 ps short of the clock, and the checksum sum has 45 ps
+       to spare, against an aim of 256 ps on every path. The FCS fold takes about 1.1 ns from the edited
+       word to R6, mostly the four-byte, two-byte and one-byte advances of the FCS word's own bytes.
+   * - Late lanes of the FCS unit
+     - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
+       from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
+       word without FCS bytes, which agr_fcs asserts in simulation.
+
+Failing unit tests
+==================
+
+The unit tests below fail for the reason given and are listed in dv/known_failures.txt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - tb_agr_tsq, tb_agr_tsq_p1d8 and tb_agr_tsq_p8d64, every seed and plain Verilator
+     - An ingress entry offered in the fourth receive cycle after a receive reset ends is taken and
+       queued. The specification refuses every entry in the first four cycles. Entries in cycles 1 to 3
+       are refused as specified, and every other check of the three benches passes.

@@ -124,7 +124,6 @@ module agr_path_miter
       `AGR_TIE(u_csum.sum_r)
       `AGR_TIE(u_csum.trailer_lane_r)
       `AGR_TIE(u_fcs.crc_r)
-      `AGR_TIE(u_fcs.mask_r)
       `AGR_TIE(u_tscalc.operand_r)
       `AGR_TIE(u_tscalc.carry_r)
       `AGR_TIE(u_tscalc.hint_r)
