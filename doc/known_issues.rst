@@ -63,12 +63,12 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 89,570 cells. The eight paths take 63,247 (about 7,620 an egress path
-       and 8,194 an ingress path), mostly the FCS matrices, the delay line and the correction and checksum
-       adders, the queue with its mailboxes 10,488 and the four followers 5,752.
+     - Missed. make synth reports 79,575 cells. The eight paths take 53,303 (about 6,420 an egress path
+       and 6,900 an ingress path), mostly the delay line, the correction adders and the FCS matrices, the
+       queue with its mailboxes 10,454 and the four followers 5,758.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 13,722. The queue holds 2,645 (2,016 of them storage), the four
-       mailboxes 308 and the four followers 1,220. Each path holds about 480 flip-flops besides its delay
+     - Missed. make synth reports 13,703. The queue holds 2,645 (2,016 of them storage), the four
+       mailboxes 308 and the four followers 1,220. Each path holds about 475 flip-flops besides its delay
        line, against an allocation of 320.
    * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
      - Missed. The block reports 9,502 cells and 2,645 flip-flops. The storage wrapper alone, built as
@@ -85,11 +85,12 @@ The targets and checks below have not been met or not yet run.
        counted. Without that late resolution it is free within 8 cycles. The mailbox has no proof,
        and it was simulated only with ideal synchronizers, outside the test suite.
    * - 2.56 ns on every clock (make synth)
-     - Met with 0 ps to spare by the synthesis tool's layout estimate, in an ingress path. By ideal
-       clocks before repair the worst endpoint is at -297 ps, on the ingress checksum sum behind the
-       descriptor select of agr_edit, where the select's fan-out alone takes about 0.6 ns. A path built
-       alone (make synth-path) has +21 ps, on the L2 correction add into R6. No layout has been run, so
-       the slow and fast corners after routing are not known.
+     - Met with 1 ps to spare by the synthesis tool's layout estimate, from the descriptor select of
+       agr_edit into R6 of an egress path. By ideal clocks before repair the worst endpoint is at -338 ps,
+       from the PTP header pointer through the field positions of agr_place and the FCS unit into R6 of
+       an ingress path. The fan-out of the descriptor select alone takes about 0.6 ns. A path built alone
+       (make synth-path) has -55 ps, in the checksum sum, and -24 ps from the input word into R6. No layout
+       has been run, so the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
        and the same for agr_tfwatch) reports 1,370 cells and 305 flip-flops for agr_tfollow and 84 cells
