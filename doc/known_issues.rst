@@ -85,9 +85,12 @@ The targets and checks below have not been met or not yet run.
        synchronizer resolving a cycle late, where the previous mailbox lost 43 of 348. The mailbox has no
        proof.
    * - 2.56 ns on every clock (make synth)
-     - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
-       thin, and by ideal clocks before repair the worst endpoint is at -169 ps. No layout has
-       been run, so the slow and fast corners after routing are not known.
+     - Met with 1 ps to spare by the synthesis tool's layout estimate, from the descriptor select of
+       agr_edit into R6 of an egress path. By ideal clocks before repair the worst endpoint is at -338 ps,
+       from the PTP header pointer through the field positions of agr_place and the FCS unit into R6 of
+       an ingress path. The fan-out of the descriptor select alone takes about 0.6 ns. A path built alone
+       (make synth-path) has -55 ps, in the checksum sum, and -24 ps from the input word into R6. No layout
+       has been run, so the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
        and the same for agr_tfwatch) reports 1,229 cells and 228 flip-flops for agr_tfollow and 84 cells
@@ -132,11 +135,13 @@ The targets and checks below have not been met or not yet run.
        agr_tsq alone at two ports and depths 4 and 6, with the write data of the pipeline left as the
        design computes it but not checked against the sources. The ingress time arithmetic, the tag fields
        and the mailbox crossing have no proof.
-   * - Mutants M027 and M029 (reset values in agr_edit)
-     - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
-       after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.
-       An unbounded proof did not finish. M023 (a reset value in agr_csum) is proved equal to the product
-       without a bound.
+   * - Mutant M027 (reset value in agr_edit)
+     - It survives its test and is accepted by an equivalence proof of agr_path bounded to 12 cycles after
+       reset (dv/mutants/proofs). An unbounded proof did not finish. On an egress path the value is read
+       once, in the cycle after the first start reaches R5 and before the settings sample, when no field
+       leaves. M029 (the frame status of agr_place) is cleared by one statement at reset and at a frame
+       start, so its fault now reaches every frame and tb_agr_path catches it. M023 (a reset value in
+       agr_csum) is proved equal to the product without a bound.
    * - Mutant M022
      - Waived as equivalent by reasoning, with the reason in dv/mutants/waivers.txt. One waiver is left for
        later draws.

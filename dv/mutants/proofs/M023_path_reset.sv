@@ -13,6 +13,7 @@ module M023_path_reset
     input hint_t          i_hint,
     input corr_t          i_corr_time,
     input tod_t           i_tod,
+    input epoch_t         i_epoch,
     input logic           i_time_valid,
     input path_settings_t i_settings,
     input logic           i_settings_valid
@@ -30,6 +31,7 @@ module M023_path_reset
       .i_hint          (i_hint),
       .i_corr_time     (i_corr_time),
       .i_tod           (i_tod),
+      .i_epoch         (i_epoch),
       .i_time_valid    (i_time_valid),
       .i_settings      (i_settings),
       .i_settings_valid(i_settings_valid),
@@ -38,7 +40,8 @@ module M023_path_reset
       .o_ts_valid      (),
       .o_ts_desc       (),
       .o_ts_tod        (),
-      .o_ts_corr       ()
+      .o_ts_corr       (),
+      .o_ts_epoch      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
