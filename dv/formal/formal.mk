@@ -9,7 +9,13 @@ FORMAL_PROOFS := path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes \
                  path_ctrl-ingress_bytes path_fields-egress path_fields-ingress \
                  path_fields-egress_gap path_fields-ingress_gap \
                  tsq-prove tsq-prove_odd tsq-cover
-FORMAL_RUNS   := $(addprefix formal-,$(FORMAL_PROOFS))
+
+# the regression's set: the unbounded proofs and the bounded ones at depth 20
+FORMAL_CI     := path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes_short \
+                 path_ctrl-ingress_bytes_short path_fields-egress_short \
+                 path_fields-ingress_short path_fields-egress_gap_short \
+                 path_fields-ingress_gap_short tsq-prove tsq-prove_odd tsq-cover
+FORMAL_RUNS   := $(addprefix formal-,$(sort $(FORMAL_PROOFS) $(FORMAL_CI)))
 
 # The queue proofs (tsq.sby) read agr_fv_ram_model.sv, a flip-flop model of the
 # register file behind agr_ram, in place of the shipped latch array.
@@ -23,15 +29,23 @@ FORMAL_KIND_path_fields-egress      := bounded proof, depth 30
 FORMAL_KIND_path_fields-ingress     := bounded proof, depth 30
 FORMAL_KIND_path_fields-egress_gap  := bounded proof, depth 30
 FORMAL_KIND_path_fields-ingress_gap := bounded proof, depth 30
+FORMAL_KIND_path_ctrl-egress_bytes_short   := bounded proof, depth 20
+FORMAL_KIND_path_ctrl-ingress_bytes_short  := bounded proof, depth 20
+FORMAL_KIND_path_fields-egress_short       := bounded proof, depth 20
+FORMAL_KIND_path_fields-ingress_short      := bounded proof, depth 20
+FORMAL_KIND_path_fields-egress_gap_short   := bounded proof, depth 20
+FORMAL_KIND_path_fields-ingress_gap_short  := bounded proof, depth 20
 FORMAL_KIND_tsq-prove               := unbounded proof (k-induction), 2 ports, depth 4
 FORMAL_KIND_tsq-prove_odd           := unbounded proof (k-induction), 2 ports, depth 6
 FORMAL_KIND_tsq-cover               := cover, every statement reached within 24 cycles
 
-.PHONY: formal $(FORMAL_RUNS)
+.PHONY: formal formal-ci $(FORMAL_RUNS)
 
 # Every proof must end in PASS. A failed, undecided or timed-out proof makes
 # the solver runner exit non-zero, and the target fails with it.
-formal: $(FORMAL_RUNS)
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-ci: $(addprefix formal-,$(FORMAL_CI))
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)

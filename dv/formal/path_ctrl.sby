@@ -9,28 +9,30 @@
 [tasks]
 egress
 ingress
-egress_bytes
-ingress_bytes
+egress_bytes egress_bytes_setup full
+ingress_bytes ingress_bytes_setup full
+egress_bytes_short egress_bytes_setup short
+ingress_bytes_short ingress_bytes_setup short
 
 [options]
 egress: mode prove
 ingress: mode prove
-egress_bytes: mode bmc
-egress_bytes: depth 30
-ingress_bytes: mode bmc
-ingress_bytes: depth 30
+egress_bytes_setup: mode bmc
+ingress_bytes_setup: mode bmc
+full: depth 30
+short: depth 20
 
 [engines]
 egress: abc pdr
 ingress: abc pdr
-egress_bytes: smtbmc yices
-ingress_bytes: smtbmc yices
+egress_bytes_setup: smtbmc yices
+ingress_bytes_setup: smtbmc yices
 
 [script]
 egress: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 -D AGR_FV_CHECKS=3'b001 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_ctrl.sv
 ingress: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 -D AGR_FV_CHECKS=3'b001 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_ctrl.sv
-egress_bytes: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_ctrl.sv
-ingress_bytes: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_ctrl.sv
+egress_bytes_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_ctrl.sv
+ingress_bytes_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_ctrl.sv
 prep -top agr_path
 flatten
 # time operands and the checksum sum only carry values into edited bytes,
