@@ -35,6 +35,10 @@ module tb_agr_tsq #(
   localparam int CORE_RESET_WINDOW = 20;
   localparam int RX_RESET_BLIND = 4;
 
+  // With locked clocks a mailbox is free again 4 core and 3 receive cycles
+  // after its capture edge.
+  localparam int MAILBOX_FREE = 7;
+
   `include "agr_tb_random.svh"
 
   // ==========================================================================
@@ -243,6 +247,8 @@ module tb_agr_tsq #(
   logic      [NUM_PORTS-1:0] take_last;
 
   offer_t                    offers               [NUM_PORTS] [$];
+  offer_t                    sent                 [NUM_PORTS] [$];
+  offer_t                    delivered            [NUM_PORTS] [$];
   int                        overruns             [NUM_PORTS];
   int                        drop_pulses          [NUM_PORTS];
   longint                    core_window_end;
@@ -264,6 +270,7 @@ module tb_agr_tsq #(
   int                        n_refused_offers;
   int                        n_borrow;
   int                        n_carry;
+  int                        n_held_behind;
   int                        pops_by_source       [  SOURCES];
 
   function automatic tsq_tag_t frame_tag(input int port, input bit ingress,
@@ -353,6 +360,8 @@ module tb_agr_tsq #(
           offer.epoch == mb_epoch[port] && offer.desc.domain == mb_tag[port].domain &&
           offer.desc.msg_type[1:0] == mb_tag[port].msg_type) begin
         matched = 1'b1;
+        delivered[port].push_back(offer);
+        if (offers[port].size() != 0 && offers[port][0].kind != OFFER_REFUSED) n_held_behind++;
         if (offer.kind == OFFER_REFUSED) begin
           fail($sformatf(
                "mailbox %0d took an entry offered in receive cycle %0d after its reset",
@@ -748,6 +757,7 @@ module tb_agr_tsq #(
       if (item.offer) begin
         entry = rx_entry(p, item);
         offers[p].push_back(entry);
+        sent[p].push_back(entry);
         ts_valid[p] <= 1'b1;
         ts_desc[p]  <= entry.desc;
         ts_corr[p]  <= entry.corr;
@@ -866,6 +876,110 @@ module tb_agr_tsq #(
       if (mb_valid !== '1) fail("mailboxes not all shown in one cycle");
       drain();
     end
+    rx_locked_to_core = 1'b0;
+    idle(8);
+  endtask
+
+  // A mailbox must hand over, in order, every offer that it was bound to
+  // take since the watch began, may hand over an optional one, and must
+  // hand over nothing else.
+  function automatic void watch_start(input int port);
+    sent[port].delete();
+    delivered[port].delete();
+  endfunction
+
+  function automatic void watch_check(input int port);
+    int next;
+    next = 0;
+    foreach (sent[port][index]) begin
+      offer_t offer;
+      offer = sent[port][index];
+      if (next < delivered[port].size() && delivered[port][next].desc.seq_id == offer.desc.seq_id)
+        next++;
+      else if (offer.kind == OFFER_NORMAL)
+        fail($sformatf("mailbox %0d lost the entry with SEQ_ID %0d", port, offer.desc.seq_id));
+    end
+    if (next != delivered[port].size()) begin
+      fail($sformatf(
+           "mailbox %0d handed over %0d entries, %0d of them in order",
+           port,
+           delivered[port].size(),
+           next
+           ));
+    end
+  endfunction
+
+  // the last mailbox waits behind every other while its receive side takes
+  // the next entry
+  task automatic test_waiting_entry();
+    int last;
+    int held;
+    last = NUM_PORTS - 1;
+    rx_locked_to_core = 1'b1;
+    idle(8);
+
+    phase = "next entry behind a waiting mailbox";
+    held  = n_held_behind;
+    for (int gap = MAILBOX_FREE; gap <= MAILBOX_FREE + 2; gap++) begin
+      watch_start(last);
+      for (int port = 0; port < NUM_PORTS; port++) rx_offer(port, 1'b0);
+      rx_idle(last, gap - 1);
+      rx_offer(last, 1'b0);
+      rx_wait();
+      idle(MAILBOX_BUSY);
+      drain();
+      watch_check(last);
+    end
+    $display("tb_agr_tsq: %0d next entries held behind a waiting mailbox", n_held_behind - held);
+    if (NUM_PORTS == 8 && n_held_behind == held)
+      fail("no next entry held while the last mailbox waited");
+
+    // The reset comes once the core side shows the entry, so the entry is
+    // queued. Offers in the reset and the blind cycles are refused.
+    phase = "receive reset behind a waiting mailbox";
+    for (int length = 2; length <= 4; length++) begin
+      watch_start(last);
+      for (int port = 0; port < NUM_PORTS; port++) rx_offer(port, 1'b0);
+      for (int wait_cycles = 0; mb_valid[last] !== 1'b1; wait_cycles++) begin
+        if (wait_cycles == MAILBOX_BUSY) begin
+          fail($sformatf("mailbox %0d never showed its entry", last));
+          break;
+        end
+        @(posedge clk);
+      end
+      rx_items[last].push_back(rx_cycle(1'b1, 1'b1));
+      rx_reset(last, length - 1);
+      rx_idle(last, 1);
+      rx_offer(last, 1'b0);
+      rx_idle(last, RX_RESET_BLIND - 2);
+      rx_offer(last, 1'b0);
+      rx_offer(last, 1'b0);
+      rx_wait();
+      idle(MAILBOX_BUSY);
+      drain();
+      watch_check(last);
+    end
+
+    // The next entry is captured but may or may not reach the core side
+    // before the reset does.
+    phase = "receive reset with the next entry held";
+    for (int gap = MAILBOX_FREE; gap <= MAILBOX_FREE + 2; gap++) begin
+      rx_item_t item;
+      watch_start(last);
+      for (int port = 0; port < NUM_PORTS; port++) rx_offer(port, 1'b0);
+      rx_idle(last, gap - 1);
+      item = rx_cycle(1'b1, 1'b0);
+      item.kind = OFFER_OPTIONAL;
+      rx_items[last].push_back(item);
+      rx_reset(last, 2);
+      rx_idle(last, RX_RESET_BLIND + 1);
+      rx_offer(last, 1'b0);
+      rx_wait();
+      idle(MAILBOX_BUSY);
+      drain();
+      watch_check(last);
+    end
+
     rx_locked_to_core = 1'b0;
     idle(8);
   endtask
@@ -1165,6 +1279,7 @@ module tb_agr_tsq #(
     n_refused_offers = 0;
     n_borrow = 0;
     n_carry = 0;
+    n_held_behind = 0;
     step_request = 1'b0;
     core_window_end = 0;
     foreach (pops_by_source[index]) pops_by_source[index] = 0;
@@ -1214,6 +1329,7 @@ module tb_agr_tsq #(
 
     test_reset_values();
     test_all_sources();
+    test_waiting_entry();
     test_full();
     test_push_and_pop();
     test_holding();
