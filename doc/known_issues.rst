@@ -63,13 +63,13 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 81,076 cells. The eight paths take 54,730, mostly the FCS matrices and
+     - Missed. make synth reports 81,076 cells. The eight paths take 53,404, mostly the FCS matrices and
        the correction and checksum adders, and the queue with its mailboxes 11,022 (agr_tsq 9,331, the
        four mailboxes 1,691).
    * - At most 10,000 flip-flops for the default build (make synth)
      - Missed. make synth reports 13,354. The queue holds 2,543 (2,016 of them storage) and the four
-       mailboxes 556, of which 240 are the core registers that keep ingress entries at line rate. Each path holds about 430 flip-flops besides
-       its delay line, against an allocation of 320.
+       mailboxes 556, of which 240 are the core registers that keep ingress entries at line rate. The eight
+       paths hold 7,286, and each path about 480 besides its delay line, against an allocation of 250.
    * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
      - Missed. The block reports 9,287 cells and 2,543 flip-flops with 279 ps to spare. The storage
        wrapper, built as flip-flops at 32 entries of 63 bits, takes about 7,100 cells, because every stored
@@ -145,13 +145,23 @@ The targets and checks below have not been met or not yet run.
    * - Mutant M022
      - Waived as equivalent by reasoning, with the reason in dv/mutants/waivers.txt. One waiver is left for
        later draws.
+   * - At most 5,000 cells and 682 flip-flops (432 in the delay line) for one path (make synth-path)
+     - Missed. An egress path reports 6,921 cells and 918 flip-flops, and an ingress path (make synth-path
+       SYNTH_PARAMS=INGRESS=1) 6,685 and 912. Besides the 436 of the delay line and its fill flags, the
+       time operands hold 205 on egress (operand 64, time of day 78, rounding 25, hint 32) and 199 on
+       ingress (operand 64, new correctionField 64, hint 32, queue share 34), the editor 136, the parser
+       55, the FCS and checksum units 66 and the two trackers 20 (137, 65 and 20 on ingress). The ingress
+       correctionField copy is needed because the next frame's sample can overwrite the operand before a
+       UDP correction has left R5, and a sum formed again at R5 would have to pass the FCS fold in the
+       same cycle.
    * - At most 1,100 cells for agr_fcs and 700 for agr_csum in one path (make synth-path)
-     - Missed. make synth-path reports 1,368 cells for agr_fcs and 879 for agr_csum. The FCS unit holds
+     - Missed. make synth-path reports 1,384 cells for agr_fcs and 811 for agr_csum. The FCS unit holds
        three four-byte advances (one of them on two lanes), a two-byte and a one-byte advance, and the
        output lanes. The checksum unit holds one shared carry-save tree and end-around add.
    * - Paths into R6 through agr_edit and agr_fcs (make synth-path)
-     - By ideal clocks before repair they end up to 48 ps short of the clock, and the checksum sum has 45 ps
-       to spare, against an aim of 256 ps on every path. The FCS fold takes about 1.1 ns from the edited
+     - By ideal clocks before repair the egress path ends 24 ps short of the clock from the input word into
+       R6 and 55 ps short in the checksum sum, and the ingress path (SYNTH_PARAMS=INGRESS=1) has 26 ps to
+       spare, against an aim of 256 ps on every path. The FCS fold takes about 1.1 ns from the edited
        word to R6, mostly the four-byte, two-byte and one-byte advances of the FCS word's own bytes.
    * - Late lanes of the FCS unit
      - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
