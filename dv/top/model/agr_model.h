@@ -48,6 +48,10 @@ struct FrameInfo {
   int count = 0;               // 0 none, 1 edited, 2 skipped, 3 errored
   bool origin_nonzero = false;
   bool error_char = false;     // last FCS byte replaced by an error character
+  int op = 0;                  // operation after decode (ingress insert reads as pass)
+  bool needs_time = false;     // the action needs the time (subtract, add or QUEUE)
+  long corr_at = -1;           // frame byte of correctionField, -1 for a frame that is not a candidate
+  bool corr_written = false;   // correctionField was written
 };
 
 struct PathDetail { PathResult result; std::vector<FrameInfo> frames; };

@@ -8,8 +8,9 @@ MODEL_FLAGS   ?= -std=c++17 -O2 -Wall -Wextra
 
 MODEL_SOURCES := $(MODEL_DIR)/path_model.cpp \
                  $(MODEL_DIR)/phc_model.cpp \
-                 $(MODEL_DIR)/frame.cpp
-MODEL_HEADER  := $(MODEL_DIR)/agr_model.h
+                 $(MODEL_DIR)/frame.cpp \
+                 $(MODEL_DIR)/follower_model.cpp
+MODEL_HEADER  := $(MODEL_DIR)/agr_model.h $(MODEL_DIR)/follower_model.h
 MODEL_TEST    := $(MODEL_BUILD)/test_model
 
 .PHONY: model-selftest

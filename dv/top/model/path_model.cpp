@@ -291,6 +291,9 @@ struct Edit {
   int count = COUNT_NONE;
   bool origin_nonzero = false;
   bool error_char = false;
+  int op = OP_PASS;
+  bool needs_time = false;
+  bool corr_written = false;
 };
 
 void put_be(std::vector<uint8_t>& bytes, long at, uint64_t value, int count) {
@@ -335,6 +338,8 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
   const bool needs_time = sub_add || action.enqueue;
   const bool corr_planned = sub_add || action.asym;
   const bool insert_planned = !ingress && op == OP_INSERT;
+  edit->op = op;
+  edit->needs_time = needs_time;
 
   // Planned fields in wire order; insert rewrites flagField whatever the old twoStepFlag
   const long p = desc.ptp;
@@ -471,6 +476,7 @@ void edit_candidate(bool ingress, const FrameBytes& frame, const Desc& desc, con
     edit->count = written ? COUNT_EDITED : COUNT_SKIPPED;
   }
   edit->error_char = ingress && sub_add && !corr_written;
+  edit->corr_written = corr_written;
 }
 
 }  // namespace
@@ -568,6 +574,10 @@ PathDetail run_path_detail(bool ingress, const std::vector<Word>& in,
     info.count = edit.count;
     info.origin_nonzero = edit.origin_nonzero;
     info.error_char = error_char;
+    info.op = edit.op;
+    info.needs_time = edit.needs_time;
+    info.corr_at = desc.cls != CLS_NONE ? desc.ptp + PTP_CORR : -1;
+    info.corr_written = edit.corr_written;
     detail.frames.push_back(info);
   }
   return detail;

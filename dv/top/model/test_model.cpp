@@ -8,6 +8,7 @@
 #include <string>
 
 #include "agr_model.h"
+#include "follower_model.h"
 
 using agr_model::Action;
 using agr_model::FrameInfo;
@@ -1553,6 +1554,49 @@ static void test_phc() {
   check(first.sec == 0 && first.nsec == 2 && first.frac == 0x8F5C28F6u, "phc after reset");
 }
 
+// ============================================================================
+// Follower ideal
+// ============================================================================
+static void test_follower_ideal() {
+  agr_model::ResidenceLine line;
+  line.add_edge(1000000, 0x1000);
+  line.add_edge(3560000, 0x1000 + 167772);
+  line.add_edge(6120000, 0x1000 + 335545);
+  uint64_t base = 0;
+  long double fraction = 0;
+  check(!line.at(999999, &base, &fraction), "ideal before the first edge");
+  check(!line.at(6120001, &base, &fraction), "ideal after the last edge");
+  check(line.at(2280000, &base, &fraction) && base == 0x1000 && fraction == 83886.0L, "ideal half way");
+  check(line.at(3560000, &base, &fraction) && base == 0x1000 + 167772 && fraction == 0.0L, "ideal on an edge");
+  check(line.at(6120000, &base, &fraction) && base == 0x1000 + 167772 && fraction == 167773.0L,
+        "ideal on the last edge");
+  check(agr_model::residence_error(0x1000 + 167772 + 10, base, 0.5L) == 9.5L, "error above the ideal");
+  check(agr_model::residence_error(0xFFFFFFFFFFFFFFF0ull, 0x10, 0.0L) == -32.0L, "error across the wrap");
+
+  // the follower value comes back from the field that a path wrote
+  Ptp m;
+  m.corr = 0x123456789ull;
+  const Bytes f = l2_frame(m);
+  Sample s = egress_sample();
+  s.settings.latency = 0x4321;
+  s.settings.asym = -0x55;
+  for (int op = 1; op <= 2; ++op) {
+    for (bool lane4 : {false, true}) {
+      s.settings.actions[0] = Action{false, op, true};
+      Seen first, second;
+      s.corr = 0xFFFFFFFFFFF00000ull;
+      const PathDetail d = run_one(true, f, lane4, s, &first);
+      s.corr = 0x0000000000012345ull;
+      run_one(true, f, lane4, s, &second);
+      check(d.frames[0].corr_written && d.frames[0].corr_at == 22 && d.frames[0].op == op,
+            "frame detail of an ingress edit");
+      const uint64_t back = agr_model::recover_follower(op, 0xFFFFFFFFFFF00000ull, get_n(first.data, 22, 8),
+                                                        get_n(second.data, 22, 8));
+      check_eq(back, 0x12345ull, "follower value recovered from the field");
+    }
+  }
+}
+
 int main() {
   test_crc_and_words();
   test_l2_egress_add();
@@ -1580,6 +1624,7 @@ int main() {
   test_settings_invalid();
   test_phc();
   test_phc_slew_edges();
+  test_follower_ideal();
   if (failures != 0) {
     std::fprintf(stderr, "%d checks failed\n", failures);
     return 1;
