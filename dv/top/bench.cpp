@@ -79,6 +79,11 @@ bool start_lane(const Word& word, bool* lane4) {
 
 }  // namespace
 
+std::map<std::string, NamedTest>& extra_tests() {
+  static std::map<std::string, NamedTest> tests;
+  return tests;
+}
+
 // ----------------------------------------------------------------------------
 // Frame files
 // ----------------------------------------------------------------------------
@@ -140,6 +145,8 @@ Bench::Bench(const std::string& test, uint32_t seed, int argc, char** argv)
     state.name = std::string(state.ingress ? "rx" : "tx") + std::to_string(state.port);
     history_[index].push_back(SettingsChange{0, !state.ingress, Settings{}});
   }
+  for (int port = 0; port < NUM_PORTS; ++port) rx_resets_[port].push_back(Span{0, ~0ull});
+  core_resets_.push_back(Span{0, ~0ull});
 
   top_->i_clk = 0;
   top_->i_rst_n = 0;
@@ -163,6 +170,14 @@ void Bench::set_rx_ppm(int port, double ppm) {
   // positive offsets make the receive clock faster than the core clock
   rx_clock_[port].period_fs =
       static_cast<uint64_t>(static_cast<double>(CORE_PERIOD_FS) * 1e6 / (1e6 + ppm) + 0.5);
+}
+
+void Bench::retune_rx(int port, double ppm) {
+  // keep the next rising edge where it is; the clock counts in modulo-2^64 femtoseconds
+  Clock& clock = rx_clock_[port];
+  const uint64_t next = clock.phase_fs + clock.count * clock.period_fs;
+  set_rx_ppm(port, ppm);
+  clock.phase_fs = next - clock.count * clock.period_fs;
 }
 
 void Bench::core_reset(int cycles) { core_reset_left_ = cycles; }
@@ -192,6 +207,7 @@ void Bench::step() {
     }
   }
   now_ps_ = best / 1000;
+  now_fs_ = best;
   Clock& clock = chosen == 0 ? core_clock_ : rx_clock_[chosen - 1];
 
   if (clock.high) {
@@ -437,6 +453,7 @@ void Bench::record(PathState& state, bool rst_high, const Word& out) {
     segment.out.push_back(out);
     segment.hint.push_back(state.hint);
     segment.time.push_back(now_ps_);
+    segment.time_fs.push_back(now_fs_);
     state.reset_first = true;
     return;
   }
@@ -490,6 +507,7 @@ void Bench::pre_edge_core() {
     epoch.res.push_back(phc_.res(phc_n_));
     epoch.tod.push_back(phc_.tod(phc_n_));
     epoch.time.push_back(now_ps_);
+    epoch.time_fs.push_back(now_fs_);
     phc_n_++;
   } else if (phc_n_ != 0 || epochs_.empty()) {
     // entering reset
@@ -505,16 +523,21 @@ void Bench::pre_edge_core() {
     last_read_value_.assign(NUM_PORTS * 3, 0);
     if (epochs_.empty()) epochs_.emplace_back();
   }
+
+  for (const auto& monitor : core_monitors) monitor();
 }
 
 void Bench::post_edge_core() {
   core_cycles_++;
+  const bool was_high = core_rst_high_;
   if (core_reset_left_ > 0) {
     core_reset_left_--;
     core_rst_high_ = false;
   } else {
     core_rst_high_ = true;
   }
+  if (was_high && !core_rst_high_) core_resets_.push_back(Span{now_fs_, ~0ull});
+  if (!was_high && core_rst_high_) core_resets_.back().end = now_fs_;
   top_->i_rst_n = core_rst_high_ ? 1 : 0;
 
   for (int port = 0; port < NUM_PORTS; ++port) {
@@ -555,6 +578,7 @@ void Bench::pre_edge_rx(int port) {
 
 void Bench::post_edge_rx(int port) {
   PathState& state = path(true, port);
+  const bool was_high = rx_rst_high_[port];
   if (rx_reset_left_[port] > 0) {
     rx_reset_left_[port]--;
     if (rx_rst_high_[port]) settings_change(true, port, now_ps_, false, Settings{});
@@ -563,9 +587,22 @@ void Bench::post_edge_rx(int port) {
     rx_rst_high_[port] = true;
   }
   put_bits(top_->i_rx_rst_n, port, 1, rx_rst_high_[port] ? 1 : 0);
+  if (was_high && !rx_rst_high_[port]) rx_resets_[port].push_back(Span{now_fs_, ~0ull});
+  if (!was_high && rx_rst_high_[port]) rx_resets_[port].back().end = now_fs_;
   state.cycle++;
   drive_path(state);
 }
+
+// ----------------------------------------------------------------------------
+// Time outputs, event inputs and interrupt
+// ----------------------------------------------------------------------------
+void Bench::set_event(int input, bool level) { put_bits(top_->i_event, input, 1, level ? 1 : 0); }
+
+bool Bench::pps_out() const { return top_->o_pps != 0; }
+
+bool Bench::strobe_out() const { return top_->o_strobe != 0; }
+
+bool Bench::irq_out() const { return top_->o_irq != 0; }
 
 // ----------------------------------------------------------------------------
 // APB driver
@@ -577,6 +614,10 @@ void Bench::apb_complete(uint32_t rdata, bool err) {
   apb_state_ = Apb::IDLE;
   const uint64_t cycle = phc_n_;
   const uint32_t offset = apb_addr_ & 0xFFC;
+
+  // a new increment or new follower settings end the steady state of the followers
+  const bool time_change = offset == REG_PHC_INCR_NS || (offset >= REG_TF_GAIN && offset <= REG_TF_LOCK_COUNT);
+  if (apb_write_ && !err && time_change) time_changes_fs_.push_back(now_fs_);
 
   // the time-of-day model takes every access to its window in cycle order
   if (offset >= 0x100 && offset < 0x140) {

@@ -5,12 +5,14 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "agr_model.h"
+#include "follower_model.h"
 
 #ifndef AGR_NUM_PORTS
 #define AGR_NUM_PORTS 4
@@ -33,6 +35,11 @@ constexpr int NUM_PATHS = 2 * NUM_PORTS;
 constexpr int MAX_VLAN = AGR_MAX_VLAN;
 constexpr int LATENCY = 6;
 constexpr uint64_t CORE_PERIOD_FS = 2560000;
+
+// follower rules of the specification
+constexpr long double ACCURACY_UNITS = 167772.16L;   // 2.56 ns in 2^-16 ns
+constexpr uint64_t LOCK_TIME_FS = 20000000000ull;   // 20 us
+constexpr uint32_t LOCK_COUNT_RESET = 4096;         // TF_LOCK_COUNT reset value, receive cycles
 
 // ----------------------------------------------------------------------------
 // Register map
@@ -62,6 +69,9 @@ enum Reg : uint32_t {
   REG_PHC_RES_LO = 0x120,
   REG_PHC_SLEW_TOTAL = 0x124,
   REG_PHC_SLEW_RATE = 0x128,
+  REG_TF_GAIN = 0x140,
+  REG_TF_LOCK_BOUND = 0x144,
+  REG_TF_LOCK_COUNT = 0x148,
   REG_CNT_BASE = 0x400,
 };
 
@@ -69,6 +79,14 @@ constexpr uint32_t ID_VALUE = 0x41475231;
 constexpr uint32_t PHC_CAPTURE = 1, PHC_LOAD = 2, PHC_STEP = 4, PHC_SLEW = 8;
 constexpr uint32_t IRQ_COMMIT_DROP = 1u << 0, IRQ_ORIGIN_NONZERO = 1u << 1,
                    IRQ_STEP_DONE = 1u << 2;
+
+// queue and event registers, interrupt causes of the queue and the event unit
+constexpr uint32_t REG_TSQ_STATUS = 0x180, REG_TSQ_TAG = 0x184, REG_TSQ_TIME = 0x188,
+                   REG_TSQ_DROPS = 0x18C;
+constexpr uint32_t REG_PPS_WIDTH = 0x1C0, REG_STROBE_SEC = 0x1C4, REG_STROBE_NSEC = 0x1C8,
+                   REG_STROBE_PERIOD = 0x1CC, REG_STROBE_CTRL = 0x1D0, REG_EVENT_CTRL = 0x1D4;
+constexpr uint32_t IRQ_TSQ_PUSH = 1u << 3, IRQ_TSQ_DROP = 1u << 4, IRQ_STROBE_DISARM = 1u << 5,
+                   IRQ_LOCK_LOST = 1u << 6, IRQ_PPS = 1u << 7, IRQ_EVENT = 1u << 8;
 
 inline uint32_t counter_reg(int port, int kind) { return REG_CNT_BASE + 16 * port + 4 * kind; }
 
@@ -109,6 +127,16 @@ struct StartInfo {
   size_t send_id;
 };
 
+// follower value of one ingress start, resolved from the path's output
+struct IngressTime {
+  bool valid = false;
+  uint64_t follower = 0;
+  bool has_ideal = false;     // R_cont of the sample edge is known
+  uint64_t ideal_base = 0;
+  long double ideal_fraction = 0;
+  bool steady = false;        // the accuracy target applies
+};
+
 // one stretch of a path's stream between resets
 struct Segment {
   std::vector<Word> in, out;
@@ -119,6 +147,8 @@ struct Segment {
   bool has_reset_out = false;   // output in the first reset cycle after the segment
   Word reset_out;
   int epoch = -1;               // egress: index of the core epoch
+  std::vector<uint64_t> time_fs;              // femtoseconds of the same edges
+  std::map<size_t, IngressTime> ingress_time;  // ingress: by start word index
 };
 
 struct PathState {
@@ -158,6 +188,36 @@ struct CoreEpoch {
   std::vector<uint64_t> res;
   std::vector<Tod> tod;
   std::vector<uint64_t> time;
+  std::vector<uint64_t> time_fs;
+};
+
+// what the follower rules allow for an ingress start at a given time
+enum class TimeWindow { INVALID, EITHER, VALID };
+struct TimeState {
+  TimeWindow window = TimeWindow::INVALID;
+  bool steady = false;  // no increment or follower setting written since the last reset
+};
+
+// correction operand and correctionField of one candidate, both directions
+struct TimeRecord {
+  bool ingress = false;
+  int port = 0;
+  std::string name;
+  size_t send_id = 0;
+  uint64_t time_fs = 0;       // sample edge
+  bool lane4 = false;
+  int op = 0;
+  bool valid = false;         // ingress time valid (egress: always)
+  bool written = false;       // correctionField written
+  uint64_t operand = 0;       // ingress F - L - H, egress R + L + H
+  uint64_t latency = 0, hint = 0;
+  int64_t asym = 0;           // asymmetry term added to correctionField
+  uint64_t field_in = 0, field_out = 0;
+  bool has_ideal = false;
+  long double error = 0;      // ingress operand minus its ideal, 2^-16 ns
+  bool steady = false;
+  uint64_t ideal_base = 0;    // R_cont at the sample edge
+  long double ideal_fraction = 0;
 };
 
 // a counter read whose expected value is computed after the run
@@ -184,6 +244,7 @@ class Bench {
 
   // clocks and resets
   void set_rx_ppm(int port, double ppm);
+  void retune_rx(int port, double ppm);  // new offset from the next edge on, without a phase step
   void core_reset(int cycles);           // asserts the core reset from the next core cycle
   void rx_reset(int port, int cycles);   // asserts a receive reset from the next receive cycle
   void run_core(uint64_t cycles);
@@ -206,6 +267,13 @@ class Bench {
   void read_counters();                  // reads every counter, checked after the run
   void mark_fuzzy(uint64_t from, uint64_t to);
 
+  // follower time
+  uint64_t now_fs() const { return now_fs_; }
+  TimeState time_state(int port, uint64_t time_fs) const;
+  uint64_t last_reset_end_fs(int port, uint64_t time_fs) const;  // latest end of a reset that stops it
+  uint32_t lock_count = LOCK_COUNT_RESET;
+  std::vector<TimeRecord> time_records;  // filled by finish
+
   // traffic
   PathState& path(bool ingress, int port) { return paths_[(ingress ? NUM_PORTS : 0) + port]; }
   void send(bool ingress, int port, const Send& send) { path(ingress, port).queue.push_back(send); }
@@ -224,6 +292,18 @@ class Bench {
   agr_model::Phc& phc() { return phc_; }
   bool random_hints = false;
   uint32_t hint_of(const PathState& path, uint64_t cycle, bool lane4) const;
+
+  // queue, event and interrupt monitors
+  std::vector<std::function<void()>> core_monitors;  // end of each pre-edge step of the core clock
+  std::vector<std::function<void()>> final_checks;   // run by finish() after the path checks
+  const std::vector<CoreEpoch>& epochs() const { return epochs_; }
+  agr_model::Sample frame_sample(const PathState& path, const Segment& segment, size_t index) {
+    return sample(path, segment, index);
+  }
+  void set_event(int input, bool level);
+  bool pps_out() const;
+  bool strobe_out() const;
+  bool irq_out() const;
 
  private:
   struct Clock {
@@ -249,6 +329,9 @@ class Bench {
   void settings_change(bool ingress, int port, uint64_t time, bool valid, const Settings& settings);
   agr_model::Sample sample(const PathState& path, const Segment& segment, size_t index);
   void check_path(PathState& path);
+  void resolve_ingress_time(PathState& path, Segment& segment);
+  void record_times(const PathState& path, const Segment& segment, const agr_model::PathDetail& detail);
+  bool ideal_follower(uint64_t time_fs, uint64_t* base, long double* fraction);
   void check_counters();
   void run_tshark();
 
@@ -257,6 +340,7 @@ class Bench {
   Clock core_clock_;
   Clock rx_clock_[NUM_PORTS];
   uint64_t now_ps_ = 0;
+  uint64_t now_fs_ = 0;
   uint64_t core_cycles_ = 0;
   uint64_t phc_n_ = 0;
   bool core_rst_high_ = false;
@@ -266,6 +350,16 @@ class Bench {
   PathState paths_[NUM_PATHS];
   agr_model::Phc phc_;
   std::vector<CoreEpoch> epochs_;
+
+  // resets and time changes seen by the followers
+  struct Span {
+    uint64_t start, end;  // end is ~0 while the reset lasts
+  };
+  std::vector<Span> rx_resets_[NUM_PORTS];
+  std::vector<Span> core_resets_;
+  std::vector<uint64_t> time_changes_fs_;  // increment or follower settings written
+  std::vector<agr_model::ResidenceLine> lines_;
+  size_t time_failures_ = 0;
 
   // APB state
   Apb apb_state_ = Apb::IDLE;
@@ -320,5 +414,20 @@ std::string hex_word(const Word& word);
 uint32_t pack_actions(const agr_model::Action actions[4]);
 Settings make_settings(uint32_t latency, int32_t asym, int op, bool asym_bit = false,
                        bool queue = false);
+
+// ----------------------------------------------------------------------------
+// Tests of other files
+// ----------------------------------------------------------------------------
+struct NamedTest {
+  std::function<void(Bench&)> body;
+  uint32_t seed;
+};
+std::map<std::string, NamedTest>& extra_tests();
+
+struct RegisterTest {
+  RegisterTest(const std::string& name, std::function<void(Bench&)> body, uint32_t seed = 1) {
+    extra_tests()[name] = NamedTest{std::move(body), seed};
+  }
+};
 
 }  // namespace bench

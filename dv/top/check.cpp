@@ -165,7 +165,9 @@ agr_model::Sample Bench::sample(const PathState& state, const Segment& segment, 
   if (state.ingress) {
     time = segment.time[std::min(index, segment.time.size() - 1)];
     result.hint = segment.hint[std::min(index, segment.hint.size() - 1)];
-    result.time_valid = false;
+    const auto found = segment.ingress_time.find(index);
+    result.time_valid = found != segment.ingress_time.end() && found->second.valid;
+    result.corr = found != segment.ingress_time.end() ? found->second.follower : 0;
   } else {
     const CoreEpoch& epoch = epochs_[segment.epoch];
     if (epoch.res.empty()) return result;
@@ -198,9 +200,12 @@ void Bench::check_path(PathState& state) {
   for (size_t number = 0; number < state.segments.size(); ++number) {
     Segment& segment = state.segments[number];
     if (segment.in.empty()) continue;
-    const auto result = agr_model::run_path_detail(
+    if (state.ingress) resolve_ingress_time(state, segment);
+    const auto detail = agr_model::run_path_detail(
         state.ingress, segment.in,
-        [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN).result;
+        [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN);
+    const auto& result = detail.result;
+    record_times(state, segment, detail);
     if (result.out.size() != segment.in.size()) {
       fail(state.name + ": model returned " + std::to_string(result.out.size()) + " words for " +
            std::to_string(segment.in.size()));
@@ -379,7 +384,7 @@ void Bench::check_path(PathState& state) {
       const bool clean = !injected && !in_control && !parsed.malformed && in.bytes.size() >= 64;
       const int op = parsed.msg_type >= 0 ? point.settings.actions[parsed.msg_type].op : 0;
       if (state.ingress && parsed.cls != 0 && clean) {
-        const bool must_error = !point.settings_valid || op == 1 || op == 2;
+        const bool must_error = !point.settings_valid || ((op == 1 || op == 2) && !point.time_valid);
         if (must_error != error_last) {
           fail(state.name + ": ingress candidate '" + name + "' entered at " +
                std::to_string(segment.time[in.start_index]) + " ps with op " + std::to_string(op) +
@@ -633,6 +638,7 @@ int Bench::finish() {
   run_core(20);
   for (PathState& state : paths_) check_path(state);
   check_counters();
+  for (const auto& check : final_checks) check();
   run_tshark();
   if (failures_.empty()) {
     std::printf("TEST PASSED %s\n", test_name.c_str());

@@ -120,10 +120,12 @@ void test_apb_basic(Bench& b) {
   b.expect_write(REG_SET_TX_LATENCY, 0x00000123, false, "partial strobe", 0x3);
   b.expect_read(REG_SET_TX_LATENCY, 0x00FFFFFF, "SET_TX_LATENCY after a refused write");
 
-  // commit to a port that does not exist
-  b.expect_write(REG_SET_PORT, NUM_PORTS, true, "SET_PORT");
-  b.expect_read(REG_SET_PORT, NUM_PORTS, "SET_PORT");
-  b.expect_write(REG_SET_COMMIT, 1, false, "GO with SET_PORT >= NUM_PORTS");
+  // commit to a port that does not exist, which a 3-bit PORT field can name below eight ports
+  if (NUM_PORTS < 8) {
+    b.expect_write(REG_SET_PORT, NUM_PORTS, true, "SET_PORT");
+    b.expect_read(REG_SET_PORT, NUM_PORTS, "SET_PORT");
+    b.expect_write(REG_SET_COMMIT, 1, false, "GO with SET_PORT >= NUM_PORTS");
+  }
 
   // the shadow is locked while a commit runs
   const Settings tx = make_settings(0x1000, 0, PASS), rx = make_settings(0x2000, 0, PASS);
@@ -761,15 +763,25 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[k], "+seed=", 6) == 0) seed = std::strtol(argv[k] + 6, nullptr, 10);
     if (std::strcmp(argv[k], "+list") == 0) {
       for (const auto& entry : registry()) std::printf("%s\n", entry.first.c_str());
+      for (const auto& entry : extra_tests()) std::printf("%s\n", entry.first.c_str());
       return 0;
     }
   }
+  std::function<void(Bench&)> body;
+  uint32_t default_seed = 1;
   const auto found = registry().find(name);
-  if (found == registry().end()) {
+  const auto extra = extra_tests().find(name);
+  if (found != registry().end()) {
+    body = found->second.body;
+    default_seed = found->second.seed;
+  } else if (extra != extra_tests().end()) {
+    body = extra->second.body;
+    default_seed = extra->second.seed;
+  } else {
     std::fprintf(stderr, "FAIL: unknown test '%s' (+list shows the names)\n", name.c_str());
     return 1;
   }
-  Bench bench(name, seed >= 0 ? static_cast<uint32_t>(seed) : found->second.seed, argc, argv);
-  found->second.body(bench);
+  Bench bench(name, seed >= 0 ? static_cast<uint32_t>(seed) : default_seed, argc, argv);
+  body(bench);
   return bench.finish();
 }

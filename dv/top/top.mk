@@ -21,6 +21,18 @@ TOP_TESTS := apb_basic egress_l2_add egress_l2_insert egress_udp4_add \
 # tests that run on the MAX_VLAN = 0 build
 TOP_VLAN0_TESTS := vlan0_tags
 
+# ingress time, residence and follower lock tests (tests_time.cpp)
+TOP_TIME_TESTS := time_accuracy_a time_accuracy_b time_accuracy_wander time_residence \
+                  time_rx_reset time_core_reset time_unlocked time_line_rate time_of_day \
+                  time_start_lanes time_control_chars time_actions time_ingress
+
+# a short set on builds of other parameters, each test named BUILD.TEST
+TOP_PARAM_BUILDS := ports1 ports8 vlan1
+TOP_PARAM_SET    := apb_basic egress_l2_add time_ingress line_rate
+TOP_PARAM_TESTS  := $(foreach build,$(TOP_PARAM_BUILDS),$(addprefix $(build).,$(TOP_PARAM_SET)))
+
+TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_PARAM_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
@@ -39,6 +51,10 @@ TOP_COMMON  := --cc --exe --build -j $(or $(NPROC),2) --assert -Wno-fatal -O2 \
 TOP_OPTIONS := $(TOP_COMMON) -CFLAGS "$(TOP_CFLAGS)"
 TOP_VLAN0   := $(TOP_COMMON) -GMAX_VLAN=0 -CFLAGS "$(TOP_CFLAGS) -DAGR_MAX_VLAN=0"
 
+TOP_PARAMS_ports1 := -GNUM_PORTS=1 -CFLAGS "$(TOP_CFLAGS) -DAGR_NUM_PORTS=1"
+TOP_PARAMS_ports8 := -GNUM_PORTS=8 -CFLAGS "$(TOP_CFLAGS) -DAGR_NUM_PORTS=8"
+TOP_PARAMS_vlan1  := -GMAX_VLAN=1 -CFLAGS "$(TOP_CFLAGS) -DAGR_MAX_VLAN=1"
+
 # ----------------------------------------------------------------------------
 # Random start state
 # ----------------------------------------------------------------------------
@@ -53,6 +69,7 @@ TOP_SIM_X_RUN   := $(subst {seed},$(TOP_RANDOM_SEED),$(VERILATE_RANDOM_RUN))
 # the builds follow a change of options, not only of sources
 TOP_FLAGS := $(VERILATE) $(TOP_SIM_X) | $(VERILATOR) $(TOP_X_OPTIONS) $(TOP_COVERAGE) \
              | $(TOP_OPTIONS) | $(TOP_VLAN0)
+TOP_FLAGS += $(foreach build,$(TOP_PARAM_BUILDS),| $(TOP_PARAMS_$(build)))
 TOP_STAMP := $(TOP_BUILD)/flags.txt
 
 $(TOP_STAMP): top-force
@@ -100,6 +117,27 @@ $(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) 
 	  > $(TOP_BUILD)/verilator-vlan0.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/verilator-vlan0.log; exit 1; }
 
+# the builds of TOP_PARAM_BUILDS, for the tests in TOP_PARAM_TESTS
+TOP_PARAM_SIM      := $(foreach build,$(TOP_PARAM_BUILDS),$(TOP_BUILD)/sim-$(build)/Vagr_top)
+TOP_PARAM_VERILATOR := $(foreach build,$(TOP_PARAM_BUILDS),$(TOP_BUILD)/verilator-$(build)/Vagr_top)
+
+$(TOP_PARAM_SIM): $(TOP_BUILD)/sim-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) \
+                                               $(TOP_RTL_LIST) $(TOP_STAMP)
+	@mkdir -p $(@D)
+	$(VERILATE) $(TOP_COMMON) $(TOP_PARAMS_$*) $(TOP_SIM_X) --Mdir $(@D) > $(@D).log 2>&1 \
+	  || { tail -n 40 $(@D).log; exit 1; }
+
+$(TOP_PARAM_VERILATOR): $(TOP_BUILD)/verilator-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) \
+                                                           $(TOP_RTL_LIST) $(TOP_STAMP)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_COMMON) $(TOP_PARAMS_$*) $(TOP_X_OPTIONS) $(TOP_COVERAGE) --Mdir $(@D) \
+	  > $(@D).log 2>&1 || { tail -n 40 $(@D).log; exit 1; }
+
+$(addprefix top-build-,$(TOP_PARAM_BUILDS)): top-build-%: $(TOP_BUILD)/sim-%/Vagr_top $(TOP_CASES)/.done
+
+$(addprefix top-build-verilator-,$(TOP_PARAM_BUILDS)): top-build-verilator-%: \
+    $(TOP_BUILD)/verilator-%/Vagr_top $(TOP_CASES)/.done
+
 .PHONY: top-build top-build-verilator top-build-vlan0 top-build-verilator-vlan0 top-tests \
         top-tests-verilator
 
@@ -127,6 +165,27 @@ $(addprefix top-test-,$(TOP_VLAN0_TESTS)): top-test-%: top-build-vlan0
 
 $(addprefix top-verilator-,$(TOP_VLAN0_TESTS)): top-verilator-%: top-build-verilator-vlan0
 	$(TOP_RUN) $(TOP_BUILD)/verilator-vlan0/Vagr_top +test=$* $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+# The tests of one build run in parallel, so the first builds it under a lock and the others find
+# it done.
+top_param_build = $(firstword $(subst ., ,$(1)))
+top_param_test  = $(lastword $(subst ., ,$(1)))
+
+$(addprefix top-test-,$(TOP_PARAM_TESTS)): top-test-%:
+	@mkdir -p $(TOP_BUILD)
+	flock $(TOP_BUILD)/sim-$(call top_param_build,$*).lock \
+	  $(MAKE) --no-print-directory -s top-build-$(call top_param_build,$*)
+	AGR_CASES=$(TOP_CASES) AGR_OUT=$(TOP_OUT)/$(call top_param_build,$*) \
+	  $(TOP_BUILD)/sim-$(call top_param_build,$*)/Vagr_top +test=$(call top_param_test,$*) \
+	  $(TOP_SIM_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-verilator-,$(TOP_PARAM_TESTS)): top-verilator-%:
+	@mkdir -p $(TOP_BUILD)
+	flock $(TOP_BUILD)/verilator-$(call top_param_build,$*).lock \
+	  $(MAKE) --no-print-directory -s top-build-verilator-$(call top_param_build,$*)
+	AGR_CASES=$(TOP_CASES) AGR_OUT=$(TOP_OUT)/$(call top_param_build,$*) \
+	  $(TOP_BUILD)/verilator-$(call top_param_build,$*)/Vagr_top +test=$(call top_param_test,$*) \
+	  $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 top-tests: $(addprefix top-test-,$(TOP_TESTS))
 
