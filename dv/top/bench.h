@@ -204,7 +204,7 @@ struct TimeRecord {
   int port = 0;
   std::string name;
   size_t send_id = 0;
-  uint64_t time_fs = 0;       // sample edge
+  uint64_t time_fs = 0;       // ingress capture edge, egress edge that begins the sample cycle
   bool lane4 = false;
   int op = 0;
   bool valid = false;         // ingress time valid (egress: always)

@@ -401,13 +401,12 @@ void test_residence(Bench& b) {
       }
 
       // true residence from the core edges: egress R + L + H less the ideal ingress R_cont - L - H
-      const long double ideal_in = static_cast<long double>(in.ideal_base - in.latency - in.hint) +
-                                   in.ideal_fraction;
-      const long double truth = static_cast<long double>(out.operand) - ideal_in;
-      const long double seen = static_cast<long double>(static_cast<int64_t>(
-          carried - static_cast<uint64_t>(in.asym) - static_cast<uint64_t>(out.asym)));
-      const long double wrapped = seen - std::fmod(truth, 18446744073709551616.0L);
-      const double deviation = static_cast<double>(wrapped) / UNITS_PER_NS;
+      const uint64_t ideal_in = in.ideal_base - in.latency - in.hint;
+      const long double truth = static_cast<long double>(static_cast<int64_t>(out.operand - ideal_in)) -
+                                in.ideal_fraction;
+      const int64_t seen = static_cast<int64_t>(carried - static_cast<uint64_t>(in.asym) -
+                                                static_cast<uint64_t>(out.asym));
+      const double deviation = static_cast<double>(static_cast<long double>(seen) - truth) / UNITS_PER_NS;
       worst = std::max(worst, std::fabs(deviation));
       const double residence_ns = us(out.time_fs - in.time_fs) * 1000;
       shortest = std::min(shortest, residence_ns);
@@ -497,15 +496,18 @@ void test_rx_reset(Bench& b) {
 
   for (int port = 0; port < std::min(NUM_PORTS, 4); ++port) {
     run_busy(b, frames, 3 * US_FS);
+    const uint64_t begin = b.now();
     b.rx_reset(port, 5 + port);
     b.run_until([&] { return b.rx_reset_left(port) == 0 && !b.rx_in_reset(port); }, 200);
     const std::string what = "receive reset of port " + std::to_string(port);
+    // a frame still in the delay line when the reset comes is cut and may not count
+    b.mark_fuzzy(begin - 200000, b.now() + 200000);
 
     // lock falls with the reset and LOCK_LOST follows
     b.run_core(40);
     const uint32_t status = b.read(REG_PORT_STATUS);
     if ((status >> (8 + port)) & 1) b.fail(what + ": RX_LOCKED still set 40 core cycles after the reset");
-    if ((status >> 8) != (all_ports() & ~(1u << port))) {
+    if (((status >> 8) & 0xFF) != (all_ports() & ~(1u << port))) {
       b.fail(what + ": another port lost RX_LOCKED (PORT_STATUS " + std::to_string(status) + ")");
     }
     const uint32_t irq = b.read(REG_IRQ_STATUS);

@@ -236,7 +236,8 @@ void Bench::record_times(const PathState& state, const Segment& segment, const a
         record.error = agr_model::residence_error(point.corr, record.ideal_base, record.ideal_fraction);
       }
     } else {
-      record.time_fs = segment.time_fs[std::min(frame.start + LATENCY, segment.time_fs.size() - 1)];
+      // the edge that begins the sample cycle, at which R was taken
+      record.time_fs = segment.time_fs[std::min(frame.start + LATENCY - 1, segment.time_fs.size() - 1)];
       record.operand = point.corr + record.latency + record.hint;
       record.steady = true;
     }
