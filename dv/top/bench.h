@@ -40,6 +40,7 @@ constexpr uint64_t CORE_PERIOD_FS = 2560000;
 constexpr long double ACCURACY_UNITS = 167772.16L;   // 2.56 ns in 2^-16 ns
 constexpr uint64_t LOCK_TIME_FS = 20000000000ull;   // 20 us
 constexpr uint32_t LOCK_COUNT_RESET = 4096;         // TF_LOCK_COUNT reset value, receive cycles
+constexpr uint32_t SETTLE_CYCLES = 512;             // before lock detection starts
 
 // ----------------------------------------------------------------------------
 // Register map
@@ -135,6 +136,7 @@ struct IngressTime {
   uint64_t ideal_base = 0;
   long double ideal_fraction = 0;
   bool steady = false;        // the accuracy target applies
+  bool partial = false;       // a reset cut the field on its way out
 };
 
 // one stretch of a path's stream between resets

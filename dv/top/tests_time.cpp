@@ -81,8 +81,9 @@ void set_lanes(Bench& b, Lane lane, int random_gap = 0) {
   }
 }
 
-// Polls RX_LOCKED of the given ports against the specification's bounds: no lock before TF_LOCK_COUNT
-// receive cycles after the last reset, and lock within 20 us. Returns the poll time of each lock.
+// Polls RX_LOCKED of the given ports against the specification's bounds: no lock before SETTLE and
+// TF_LOCK_COUNT + 1 receive cycles after the last reset, and lock within 20 us. Returns the poll time of
+// each lock.
 std::vector<uint64_t> await_lock(Bench& b, uint32_t ports, const std::string& what) {
   std::vector<uint64_t> locked(NUM_PORTS, 0);
   uint32_t waiting = ports;
@@ -91,7 +92,8 @@ std::vector<uint64_t> await_lock(Bench& b, uint32_t ports, const std::string& wh
     if ((ports >> port) & 1) latest_end = std::max(latest_end, b.last_reset_end_fs(port, b.now_fs()));
   }
   // a receive clock 100 ppm fast makes TF_LOCK_COUNT cycles that much shorter
-  const uint64_t earliest = static_cast<uint64_t>(b.lock_count * (CORE_PERIOD_FS * (1.0 - 100e-6)));
+  const uint64_t earliest =
+      static_cast<uint64_t>((SETTLE_CYCLES + b.lock_count + 1) * (CORE_PERIOD_FS * (1.0 - 100e-6)));
   while (waiting != 0) {
     const uint32_t status = b.read(REG_PORT_STATUS);
     const uint64_t time = b.now_fs();
@@ -106,7 +108,7 @@ std::vector<uint64_t> await_lock(Bench& b, uint32_t ports, const std::string& wh
         char text[240];
         std::snprintf(text, sizeof(text),
                       "%s: RX_LOCKED[%d] set %.3f us after the last reset, before TF_LOCK_COUNT (%u) "
-                      "receive cycles",
+                      "receive cycles and SETTLE",
                       what.c_str(), port, us(time - end), b.lock_count);
         b.fail(text);
       }
@@ -503,10 +505,9 @@ void test_rx_reset(Bench& b) {
     // a frame still in the delay line when the reset comes is cut and may not count
     b.mark_fuzzy(begin - 200000, b.now() + 200000);
 
-    // lock falls with the reset and LOCK_LOST follows
-    b.run_core(40);
+    // RX_LOCKED falls within four core cycles of the first reset edge, with LOCK_LOST
     const uint32_t status = b.read(REG_PORT_STATUS);
-    if ((status >> (8 + port)) & 1) b.fail(what + ": RX_LOCKED still set 40 core cycles after the reset");
+    if ((status >> (8 + port)) & 1) b.fail(what + ": RX_LOCKED still set after the reset");
     if (((status >> 8) & 0xFF) != (all_ports() & ~(1u << port))) {
       b.fail(what + ": another port lost RX_LOCKED (PORT_STATUS " + std::to_string(status) + ")");
     }
@@ -562,7 +563,7 @@ void test_unlocked(Bench& b) {
   for (int port = 0; port < NUM_PORTS; ++port) traffic(b, true, port, frames, count);
   b.quiesce();
   const uint32_t status = b.read(REG_PORT_STATUS);
-  if ((status >> 8) & 0xFF) b.fail("RX_LOCKED set before TF_LOCK_COUNT receive cycles");
+  if ((status >> 8) & 0xFF) b.fail("RX_LOCKED set before SETTLE and TF_LOCK_COUNT receive cycles");
   for (int port = 0; port < NUM_PORTS; ++port) {
     const uint32_t errored = b.read(counter_reg(port, 2));
     const uint32_t edited = b.read(counter_reg(port, 0));

@@ -20,20 +20,26 @@ bool sub_or_add(int op) { return op == OP_SUB || op == OP_ADD; }
 
 int64_t asym_of(int32_t asym) { return static_cast<int64_t>(static_cast<uint64_t>(asym) << 36) >> 36; }
 
-// correctionField of a frame in a word stream, shift words after the frame's own place
-bool read_field(const std::vector<Word>& words, const agr_model::FrameInfo& frame, size_t shift,
-                uint64_t* value) {
-  if (frame.corr_at < 0) return false;
-  uint64_t field = 0;
+// Leading bytes of a frame's correctionField in a word stream, shift words after the frame's own place.
+// Returns how many bytes are there as data, and their value in the top bytes of *value.
+int field_bytes(const std::vector<Word>& words, const agr_model::FrameInfo& frame, size_t shift, uint64_t* value) {
+  *value = 0;
+  if (frame.corr_at < 0) return 0;
+  int count = 0;
   for (long k = 0; k < 8; ++k) {
     const long offset = frame.corr_at + k + (frame.lane4 ? 4 : 0);
     const size_t index = frame.start + 1 + static_cast<size_t>(offset / 8) + shift;
     const int lane = static_cast<int>(offset % 8);
-    if (index >= words.size() || ((words[index].ctrl >> lane) & 1)) return false;
-    field = (field << 8) | ((words[index].data >> (8 * lane)) & 0xFF);
+    if (index >= words.size() || ((words[index].ctrl >> lane) & 1)) break;
+    *value |= ((words[index].data >> (8 * lane)) & 0xFF) << (56 - 8 * k);
+    count++;
   }
-  *value = field;
-  return true;
+  return count;
+}
+
+bool read_field(const std::vector<Word>& words, const agr_model::FrameInfo& frame, size_t shift,
+                uint64_t* value) {
+  return field_bytes(words, frame, shift, value) == 8;
 }
 
 double to_ns(long double units) { return static_cast<double>(units / 65536.0L); }
@@ -77,8 +83,9 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
   }
   if (!ended) return state;
 
-  // no lock before TF_LOCK_COUNT receive cycles, and lock within 20 us
-  if (time_fs < end + static_cast<uint64_t>(lock_count) * rx_clock_[port].period_fs) return state;
+  // no lock before SETTLE and TF_LOCK_COUNT + 1 cycles in bound, and lock within 20 us
+  const uint64_t earliest = static_cast<uint64_t>(SETTLE_CYCLES + lock_count + 1) * rx_clock_[port].period_fs;
+  if (time_fs < end + earliest) return state;
   state.steady = true;
   for (uint64_t change : time_changes_fs_) {
     if (change > end && change <= time_fs) state.steady = false;
@@ -126,6 +133,8 @@ void Bench::resolve_ingress_time(PathState& state, Segment& segment) {
     return point;
   };
   const agr_model::PathDetail first = agr_model::run_path_detail(true, segment.in, guess_sample, MAX_VLAN);
+  std::vector<Word> output = segment.out;
+  if (segment.has_reset_out) output.push_back(segment.reset_out);
   size_t unlocked = 0;
 
   for (const agr_model::FrameInfo& frame : first.frames) {
@@ -141,10 +150,14 @@ void Bench::resolve_ingress_time(PathState& state, Segment& segment) {
       return std::string("?");
     }();
 
+    // a reset can cut the output inside the field, after its input has entered
     uint64_t field_in = 0, predicted = 0, seen = 0;
+    const int shown = field_bytes(output, frame, LATENCY, &seen);
+    const uint64_t hidden = shown >= 8 ? 0 : ~0ull >> (8 * shown);
     const bool readable = read_field(segment.in, frame, 0, &field_in) &&
-                          read_field(first.result.out, frame, 0, &predicted) &&
-                          read_field(segment.out, frame, LATENCY, &seen);
+                          read_field(first.result.out, frame, 0, &predicted) && shown > 0;
+    seen |= predicted & hidden;
+    entry.partial = shown < 8;
     if (!frame.needs_time || !readable) {
       if (frame.needs_time && window == TimeWindow::EITHER) mark_fuzzy(segment.time[frame.start], segment.time[frame.start]);
       continue;
@@ -174,7 +187,7 @@ void Bench::resolve_ingress_time(PathState& state, Segment& segment) {
       if (window == TimeWindow::EITHER) mark_fuzzy(segment.time[frame.start], segment.time[frame.start]);
       continue;
     }
-    const bool valid = seen != field_in;
+    const bool valid = (seen & ~hidden) != (field_in & ~hidden);
     if (!valid && window == TimeWindow::VALID) {
       if (++unlocked > REPORTED) continue;
       char text[300];
@@ -228,7 +241,7 @@ void Bench::record_times(const PathState& state, const Segment& segment, const a
       record.time_fs = segment.time_fs[frame.start];
       record.operand = point.corr - record.latency - record.hint;
       const auto found = segment.ingress_time.find(frame.start);
-      if (found != segment.ingress_time.end() && found->second.has_ideal) {
+      if (found != segment.ingress_time.end() && found->second.has_ideal && !found->second.partial) {
         record.has_ideal = true;
         record.steady = found->second.steady;
         record.ideal_base = found->second.ideal_base;
