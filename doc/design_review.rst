@@ -41,7 +41,8 @@ The findings of the first review are listed below.
      - Serious
      - An ingress candidate with subtract or add that is not edited leaves with an error character in place
        of its last FCS byte and is counted as errored.
-     - tb_agr_path (ingress error character), top-level ingress_actions
+     - tb_agr_path (ingress error character), top-level ingress_actions, time_unlocked, time_rx_reset,
+       time_control_chars and time_residence
    * - 2
      - UDP/IPv4 insertion with the checksum in lane 4 or 6 of its word. The last bytes of the old
        originTimestamp enter after the checksum has left, so a two-step Sync carrying an estimate leaves

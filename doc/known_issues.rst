@@ -36,21 +36,6 @@ The deviations below are part of the design and are stated in the interface spec
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from
        20 ppm on.
 
-Features not built
-==================
-
-The items below are specified but not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Function
-     - Effect today
-   * - Switch-fabric loop in the top-level testbench
-     - The residence invariant (subtract plus add equals residence time) and the ingress accuracy target
-       need the followers and are not tested.
-
 Targets and checks not yet met
 ==============================
 
@@ -95,8 +80,13 @@ The targets and checks below have not been met or not yet run.
        flip-flop figure.
    * - Time follower accuracy and lock time
      - The figures in the specification come from a simulation of agr_phc, agr_tfwatch and agr_tfollow
-       alone, outside make test. No unit testbench of the follower exists yet, and no top-level test checks
-       the ingress operand against its ideal.
+       alone, outside make test. No unit testbench of the follower exists yet. The top-level tests check
+       every ingress operand against R_cont and the mean over 200 µs at -100, -50, -30, -20, 0, 7, 20, 30,
+       50 and 100 ppm (make top-test-time_accuracy_a, time_accuracy_b and time_accuracy_wander, the last with
+       ±3 ppm of wander), and they met the targets: a worst error of 1.46 ns, a mean of at most 0.12 ns from
+       20 ppm on and RX_LOCKED read 11.85 µs after each reset. The top-level tests stop no receive clock,
+       so the heartbeat and hold are not covered there, and they do not bound the ingress time after an
+       increment or follower setting write, for which the specification gives no bound.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock

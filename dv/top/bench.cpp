@@ -180,6 +180,12 @@ void Bench::retune_rx(int port, double ppm) {
   clock.phase_fs = next - clock.count * clock.period_fs;
 }
 
+void Bench::stop_rx(int port, uint64_t duration_fs) {
+  Clock& clock = rx_clock_[port];
+  clock.phase_fs += duration_fs;
+  rx_stops_[port].push_back(Span{now_fs_, clock.phase_fs + clock.count * clock.period_fs});
+}
+
 void Bench::core_reset(int cycles) { core_reset_left_ = cycles; }
 
 void Bench::rx_reset(int port, int cycles) { rx_reset_left_[port] = cycles; }

@@ -151,6 +151,7 @@ struct Segment {
   int epoch = -1;               // egress: index of the core epoch
   std::vector<uint64_t> time_fs;              // femtoseconds of the same edges
   std::map<size_t, IngressTime> ingress_time;  // ingress: by start word index
+  size_t loose_from = ~size_t{0};  // ingress: output words from here on compared on control lanes only
 };
 
 struct PathState {
@@ -247,6 +248,7 @@ class Bench {
   // clocks and resets
   void set_rx_ppm(int port, double ppm);
   void retune_rx(int port, double ppm);  // new offset from the next edge on, without a phase step
+  void stop_rx(int port, uint64_t duration_fs);  // the receive clock holds its level that long
   void core_reset(int cycles);           // asserts the core reset from the next core cycle
   void rx_reset(int port, int cycles);   // asserts a receive reset from the next receive cycle
   void run_core(uint64_t cycles);
@@ -359,6 +361,7 @@ class Bench {
   };
   std::vector<Span> rx_resets_[NUM_PORTS];
   std::vector<Span> core_resets_;
+  std::vector<Span> rx_stops_[NUM_PORTS];  // from the stop to the first edge after it
   std::vector<uint64_t> time_changes_fs_;  // increment or follower settings written
   std::vector<agr_model::ResidenceLine> lines_;
   size_t time_failures_ = 0;

@@ -20,6 +20,15 @@ const Word IDLE_WORD{};
 
 bool same(const Word& a, const Word& b) { return a.data == b.data && a.ctrl == b.ctrl; }
 
+// same control lanes and the same bytes in them
+bool same_control(const Word& a, const Word& b) {
+  uint64_t mask = 0;
+  for (int lane = 0; lane < 8; ++lane) {
+    if ((a.ctrl >> lane) & 1) mask |= 0xFFull << (8 * lane);
+  }
+  return a.ctrl == b.ctrl && (a.data & mask) == (b.data & mask);
+}
+
 uint8_t lane_byte(const Word& word, int lane) { return static_cast<uint8_t>(word.data >> (8 * lane)); }
 bool lane_ctrl(const Word& word, int lane) { return (word.ctrl >> lane) & 1; }
 
@@ -249,6 +258,7 @@ void Bench::check_path(PathState& state) {
     for (size_t k = 0; k < segment.out.size(); ++k) {
       const Word expected = expected_at(k);
       if (same(expected, segment.out[k])) continue;
+      if (k >= segment.loose_from && same_control(expected, segment.out[k])) continue;
       if (++mismatches <= 4) {
         char text[400];
         const size_t input = k >= LATENCY ? k - LATENCY : 0;
@@ -269,7 +279,8 @@ void Bench::check_path(PathState& state) {
     }
     if (segment.has_reset_out) {
       const Word expected = expected_at(segment.out.size());
-      if (!same(segment.reset_out, expected) && !same(segment.reset_out, IDLE_WORD)) {
+      const bool loose = segment.out.size() >= segment.loose_from && same_control(segment.reset_out, expected);
+      if (!same(segment.reset_out, expected) && !same(segment.reset_out, IDLE_WORD) && !loose) {
         fail(state.name + ": output in the first reset cycle is " + hex_word(segment.reset_out) +
              ", expected idle or " + hex_word(expected));
       }

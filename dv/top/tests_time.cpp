@@ -554,6 +554,58 @@ void test_core_reset(Bench& b) {
   drain_all(b);
 }
 
+// Receive clock stops of ten wraps of the compared counter bits, of one wrap and of 1 us. The long ones
+// raise the hold, the short one makes a slip. Either way the port loses lock and acquires again.
+void test_clock_stop(Bench& b) {
+  const double ppm[8] = {-40, 90, -90, 25, 55, -15, 5, -65};
+  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port]);
+  b.run_core(24);
+  commit_ports(b, TX_ADD, RX_SUB);
+  await_lock(b, all_ports(), "lock");
+  const auto frames = load_sets({"line_rate", "l2_events"});
+  set_lanes(b, Lane::RANDOM, 8);
+
+  const uint64_t WRAP_FS = 16384 * 1000000ull;
+  const uint64_t durations[] = {10 * WRAP_FS, WRAP_FS, US_FS};
+  for (int k = 0; k < 3; ++k) {
+    const int port = (k + 1) % NUM_PORTS;
+    const uint32_t others = all_ports() & ~(1u << port);
+    char what[80];
+    std::snprintf(what, sizeof(what), "stop of %.3f us on port %d", us(durations[k]), port);
+    run_busy(b, frames, 3 * US_FS);
+    b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
+    const uint64_t stop = b.now_fs();
+    b.stop_rx(port, durations[k]);
+
+    // a stop of 4 us or more raises the hold, which takes RX_LOCKED down before the clock resumes
+    if (durations[k] > 5 * US_FS) {
+      run_busy(b, frames, 5 * US_FS);
+      const uint32_t status = b.read(REG_PORT_STATUS);
+      if ((status >> (8 + port)) & 1) b.fail(std::string(what) + ": RX_LOCKED still set 5 us into the stop");
+    }
+    while (b.now_fs() < stop + durations[k]) run_busy(b, frames, US_FS / 4);
+
+    // the follower keeps a stale lock for a few cycles at most, then acquires again
+    run_busy(b, frames, US_FS / 4);
+    const uint32_t status = b.read(REG_PORT_STATUS);
+    if ((status >> (8 + port)) & 1) b.fail(std::string(what) + ": RX_LOCKED set 250 ns after the clock resumed");
+    if (((status >> 8) & others) != others) b.fail(std::string(what) + ": another port lost RX_LOCKED");
+    if (!(b.read(REG_IRQ_STATUS) & IRQ_LOCK_LOST)) b.fail(std::string(what) + ": LOCK_LOST not set");
+    const uint64_t resume = stop + durations[k];
+    while (!((b.read(REG_PORT_STATUS) >> (8 + port)) & 1)) {
+      if (b.now_fs() > resume + LOCK_TIME_FS + STATUS_MARGIN_FS) {
+        b.fail(std::string(what) + ": no lock within 20 us after the clock resumed");
+        break;
+      }
+      keep_busy(b, frames);
+      b.run_core(8);
+    }
+    std::printf("%s: RX_LOCKED read 1 %.3f us after the clock resumed\n", what, us(b.now_fs() - resume));
+  }
+  run_busy(b, frames, 3 * US_FS);
+  drain_all(b);
+}
+
 // frames of unlocked ports: every subtract and add leaves with the error character and counts as errored
 void test_unlocked(Bench& b) {
   b.run_core(24);
@@ -746,6 +798,7 @@ const RegisterTest registered[] = {
     {"time_rx_reset", test_rx_reset},
     {"time_core_reset", test_core_reset},
     {"time_unlocked", test_unlocked},
+    {"time_clock_stop", test_clock_stop},
     {"time_line_rate", test_time_line_rate},
     {"time_of_day", test_time_of_day},
     {"time_start_lanes", test_time_start_lanes},

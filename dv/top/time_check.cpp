@@ -14,6 +14,7 @@ namespace {
 constexpr int OP_SUB = 1, OP_ADD = 2;
 constexpr uint64_t CORE_RESET_MARGIN_FS = 16 * CORE_PERIOD_FS;  // core reset level synchronized to the port
 constexpr uint64_t LOCK_MARGIN_FS = 64 * CORE_PERIOD_FS;
+constexpr uint64_t STALE_CYCLES = 8;  // a follower may keep its lock that long after its clock resumes
 constexpr size_t REPORTED = 8;
 
 bool sub_or_add(int op) { return op == OP_SUB || op == OP_ADD; }
@@ -21,15 +22,19 @@ bool sub_or_add(int op) { return op == OP_SUB || op == OP_ADD; }
 int64_t asym_of(int32_t asym) { return static_cast<int64_t>(static_cast<uint64_t>(asym) << 36) >> 36; }
 
 // Leading bytes of a frame's correctionField in a word stream, shift words after the frame's own place.
-// Returns how many bytes are there as data, and their value in the top bytes of *value.
-int field_bytes(const std::vector<Word>& words, const agr_model::FrameInfo& frame, size_t shift, uint64_t* value) {
+// Returns how many bytes are there as data, and their value in the top bytes of *value. *ended tells
+// that the stream ended inside the field.
+int field_bytes(const std::vector<Word>& words, const agr_model::FrameInfo& frame, size_t shift, uint64_t* value,
+                bool* ended = nullptr) {
   *value = 0;
+  if (ended) *ended = false;
   if (frame.corr_at < 0) return 0;
   int count = 0;
   for (long k = 0; k < 8; ++k) {
     const long offset = frame.corr_at + k + (frame.lane4 ? 4 : 0);
     const size_t index = frame.start + 1 + static_cast<size_t>(offset / 8) + shift;
     const int lane = static_cast<int>(offset % 8);
+    if (index >= words.size() && ended) *ended = true;
     if (index >= words.size() || ((words[index].ctrl >> lane) & 1)) break;
     *value |= ((words[index].data >> (8 * lane)) & 0xFF) << (56 - 8 * k);
     count++;
@@ -83,6 +88,17 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
   }
   if (!ended) return state;
 
+  // after a clock stop the follower keeps a stale lock for a few cycles, then acquires again
+  for (const Span& stop : rx_stops_[port]) {
+    if (stop.start > end && stop.end <= time_fs) {
+      if (time_fs < stop.end + STALE_CYCLES * rx_clock_[port].period_fs) {
+        state.window = TimeWindow::EITHER;
+        return state;
+      }
+      end = stop.end + STALE_CYCLES * rx_clock_[port].period_fs;
+    }
+  }
+
   // no lock before SETTLE and TF_LOCK_COUNT + 1 cycles in bound, and lock within 20 us
   const uint64_t earliest = static_cast<uint64_t>(SETTLE_CYCLES + lock_count + 1) * rx_clock_[port].period_fs;
   if (time_fs < end + earliest) return state;
@@ -117,6 +133,7 @@ bool Bench::ideal_follower(uint64_t time_fs, uint64_t* base, long double* fracti
 // allow it. The field that left the path then gives the value used and, near lock, whether it was valid.
 void Bench::resolve_ingress_time(PathState& state, Segment& segment) {
   segment.ingress_time.clear();
+  segment.loose_from = ~size_t{0};
   std::map<size_t, IngressTime> guess;
   auto guess_sample = [&](size_t index) {
     agr_model::Sample point = sample(state, segment, index);
@@ -152,12 +169,19 @@ void Bench::resolve_ingress_time(PathState& state, Segment& segment) {
 
     // a reset can cut the output inside the field, after its input has entered
     uint64_t field_in = 0, predicted = 0, seen = 0;
-    const int shown = field_bytes(output, frame, LATENCY, &seen);
+    bool ended = false;
+    const int shown = field_bytes(output, frame, LATENCY, &seen, &ended);
     const uint64_t hidden = shown >= 8 ? 0 : ~0ull >> (8 * shown);
     const bool readable = read_field(segment.in, frame, 0, &field_in) &&
                           read_field(first.result.out, frame, 0, &predicted) && shown > 0;
     seen |= predicted & hidden;
     entry.partial = shown < 8;
+
+    // the value used cannot be told from part of a field, so the words of that frame that left before
+    // the reset are compared on their control lanes only
+    if (ended && frame.needs_time && frame.corr_written && window != TimeWindow::INVALID) {
+      segment.loose_from = std::min(segment.loose_from, frame.start + LATENCY);
+    }
     if (!frame.needs_time || !readable) {
       if (frame.needs_time && window == TimeWindow::EITHER) mark_fuzzy(segment.time[frame.start], segment.time[frame.start]);
       continue;
@@ -188,6 +212,7 @@ void Bench::resolve_ingress_time(PathState& state, Segment& segment) {
       continue;
     }
     const bool valid = (seen & ~hidden) != (field_in & ~hidden);
+    if (!valid && entry.partial) continue;
     if (!valid && window == TimeWindow::VALID) {
       if (++unlocked > REPORTED) continue;
       char text[300];

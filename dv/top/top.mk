@@ -23,7 +23,7 @@ TOP_VLAN0_TESTS := vlan0_tags
 
 # ingress time, residence and follower lock tests (tests_time.cpp)
 TOP_TIME_TESTS := time_accuracy_a time_accuracy_b time_accuracy_wander time_residence \
-                  time_rx_reset time_core_reset time_unlocked time_line_rate time_of_day \
+                  time_rx_reset time_core_reset time_unlocked time_clock_stop time_line_rate time_of_day \
                   time_start_lanes time_control_chars time_actions time_ingress
 
 # a short set on builds of other parameters, each test named BUILD.TEST
