@@ -188,7 +188,7 @@ The cases of the second reading are listed below.
      - Serious
      - Each receive domain sends a heartbeat toggle to the core. When the core sees none for 4 µs it holds
        that follower in acquisition until a new snapshot is loaded.
-     - planned (follower not built)
+     - top-level time_clock_stop (stops of ten wraps, one wrap and 1 µs)
    * - 3
      - A commit to a port whose receive clock is stopped times out. The request is already in the
        synchronizer, and when the clock resumes the port copies the shadow, which by then holds another
