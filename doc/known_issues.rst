@@ -83,8 +83,8 @@ The targets and checks below have not been met or not yet run.
        alone, outside make test. No unit testbench of the follower exists yet. The top-level tests check
        every ingress operand against R_cont and the mean over 200 µs at -100, -50, -30, -20, 0, 7, 20, 30,
        50 and 100 ppm (make top-test-time_accuracy_a, time_accuracy_b and time_accuracy_wander, the last with
-       ±3 ppm of wander), and they met the targets: a worst error of 1.46 ns, a mean of at most 0.12 ns from
-       20 ppm on and RX_LOCKED read 11.85 µs after each reset and clock stop. They do not bound the
+       ±3 ppm of wander), and they met the targets at seeds 1 to 3: a worst error of 1.47 ns, a mean of at
+       most 0.12 ns from 20 ppm on and RX_LOCKED read 11.83 to 11.89 µs after each reset and clock stop. They do not bound the
        ingress time after an increment or follower setting write, for which the specification gives no
        bound, and they run only at the reset gains.
    * - Lock of a follower at gains slower than the reset gains

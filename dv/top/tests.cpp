@@ -502,7 +502,7 @@ void test_line_rate(Bench& b) {
   }
 }
 
-// ingress: no follower, so subtract and add leave with the error character
+// ingress actions, mostly before the followers lock: subtract and add then leave with the error character
 void test_ingress_actions(Bench& b) {
   boot(b);
   const auto frames = frames_of({"l2_events", "udp4_events"});

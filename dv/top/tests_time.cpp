@@ -125,6 +125,15 @@ std::vector<uint64_t> await_lock(Bench& b, uint32_t ports, const std::string& wh
   return locked;
 }
 
+// receive offsets by port, repeated past the list, then the commits and the first lock
+std::vector<uint64_t> start_locked(Bench& b, const std::vector<double>& ppm, const Settings& tx,
+                                   const Settings& rx) {
+  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port % ppm.size()]);
+  b.run_core(24);
+  commit_ports(b, tx, rx);
+  return await_lock(b, all_ports(), "lock");
+}
+
 void expect_locked(Bench& b, uint32_t ports, const std::string& what) {
   const uint32_t status = b.read(REG_PORT_STATUS);
   if (((status >> 8) & ports) != ports) {
@@ -144,17 +153,15 @@ bool measured(const TimeRecord& record) {
 // Accuracy
 // ----------------------------------------------------------------------------
 struct Offsets {
-  double ppm[8];
+  std::vector<double> ppm;
   double wander_ppm;   // amplitude of a sinusoidal frequency wander
   double wander_us;    // its period
 };
 
 void accuracy(Bench& b, const Offsets& offsets) {
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, offsets.ppm[port % 8]);
   b.random_hints = offsets.wander_ppm != 0;
-  b.run_core(24);
-  commit_ports(b, make_settings(0, 0, PASS), rx_settings(0x12345, 0, {SUB, ADD, SUB, ADD}, 0b1100));
-  const std::vector<uint64_t> locked = await_lock(b, all_ports(), "lock");
+  const std::vector<uint64_t> locked =
+      start_locked(b, offsets.ppm, make_settings(0, 0, PASS), rx_settings(0x12345, 0, {SUB, ADD, SUB, ADD}, 0b1100));
 
   // 64-byte frames at random gaps, some longer frames, random start lanes
   const auto dense = load_sets({"line_rate"});
@@ -170,7 +177,7 @@ void accuracy(Bench& b, const Offsets& offsets) {
       }
       if (offsets.wander_ppm != 0) {
         const double phase = 2 * M_PI * us(b.now_fs()) / offsets.wander_us + port;
-        const double ppm = offsets.ppm[port % 8] + offsets.wander_ppm * std::sin(phase);
+        const double ppm = offsets.ppm[port % offsets.ppm.size()] + offsets.wander_ppm * std::sin(phase);
         b.retune_rx(port, std::max(-100.0, std::min(100.0, ppm)));
       }
     }
@@ -197,7 +204,7 @@ void accuracy(Bench& b, const Offsets& offsets) {
         first = std::min(first, record.time_fs);
         last = std::max(last, record.time_fs);
       }
-      const double ppm = offsets.ppm[port % 8];
+      const double ppm = offsets.ppm[port % offsets.ppm.size()];
       if (count == 0) {
         b.fail("port " + std::to_string(port) + ": no ingress operand measured");
         continue;
@@ -222,11 +229,11 @@ void accuracy(Bench& b, const Offsets& offsets) {
   });
 }
 
-void test_accuracy_a(Bench& b) { accuracy(b, Offsets{{-100, -20, 0, 20, -100, -20, 0, 20}, 0, 0}); }
+void test_accuracy_a(Bench& b) { accuracy(b, Offsets{{-100, -20, 0, 20}, 0, 0}); }
 
-void test_accuracy_b(Bench& b) { accuracy(b, Offsets{{100, -50, 50, 7, 100, -50, 50, 7}, 0, 0}); }
+void test_accuracy_b(Bench& b) { accuracy(b, Offsets{{100, -50, 50, 7}, 0, 0}); }
 
-void test_accuracy_wander(Bench& b) { accuracy(b, Offsets{{-97, 97, -30, 30, -97, 97, -30, 30}, 3, 60}); }
+void test_accuracy_wander(Bench& b) { accuracy(b, Offsets{{-97, 97, -30, 30}, 3, 60}); }
 
 // ----------------------------------------------------------------------------
 // Residence across a switch fabric
@@ -318,14 +325,10 @@ struct Fabric {
 };
 
 void test_residence(Bench& b) {
-  const double ppm[8] = {-80, 60, 15, -35, 95, -95, 0, 40};
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port]);
   b.random_hints = true;
-  b.run_core(24);
   // ASYM on ingress for types 0 and 2, on egress for types 0 and 1
-  commit_ports(b, rx_settings(0x4567, 0, {ADD, ADD, ADD, ADD}, 0b0011),
+  start_locked(b, {-80, 60, 15, -35, 95, -95, 0, 40}, rx_settings(0x4567, 0, {ADD, ADD, ADD, ADD}, 0b0011),
                rx_settings(0x2345, 0, {SUB, SUB, SUB, SUB}, 0b0101));
-  await_lock(b, all_ports(), "lock");
 
   auto frames = load_sets({"l2_events", "udp4_events", "udp6_events", "vlan_events"});
   int number = 0;
@@ -487,11 +490,7 @@ void drain_all(Bench& b) {
 
 // a receive reset in mid-traffic on each port in turn, then relock
 void test_rx_reset(Bench& b) {
-  const double ppm[8] = {-60, 85, -5, 30, 70, -90, 10, -25};
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port]);
-  b.run_core(24);
-  commit_ports(b, TX_ADD, RX_SUB);
-  await_lock(b, all_ports(), "first lock");
+  start_locked(b, {-60, 85, -5, 30, 70, -90, 10, -25}, TX_ADD, RX_SUB);
   const auto frames = load_sets({"line_rate", "l2_events", "udp4_events"});
   set_lanes(b, Lane::RANDOM, 8);
   b.expect_write(REG_IRQ_STATUS, 0x1FF, true, "IRQ_STATUS clear");
@@ -533,11 +532,7 @@ void test_rx_reset(Bench& b) {
 
 // a core reset in mid-traffic: every follower relocks to the new counter
 void test_core_reset(Bench& b) {
-  const double ppm[8] = {45, -45, 100, -100, 12, -12, 60, -60};
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port]);
-  b.run_core(24);
-  commit_ports(b, TX_ADD, RX_SUB);
-  await_lock(b, all_ports(), "first lock");
+  start_locked(b, {45, -45, 100, -100, 12, -12, 60, -60}, TX_ADD, RX_SUB);
   const auto frames = load_sets({"line_rate", "l2_events"});
   run_busy(b, frames, 4 * US_FS);
 
@@ -557,11 +552,7 @@ void test_core_reset(Bench& b) {
 // Receive clock stops of ten wraps of the compared counter bits, of one wrap and of 1 us. The long ones
 // raise the hold, the short one makes a slip. Either way the port loses lock and acquires again.
 void test_clock_stop(Bench& b) {
-  const double ppm[8] = {-40, 90, -90, 25, 55, -15, 5, -65};
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port]);
-  b.run_core(24);
-  commit_ports(b, TX_ADD, RX_SUB);
-  await_lock(b, all_ports(), "lock");
+  start_locked(b, {-40, 90, -90, 25, 55, -15, 5, -65}, TX_ADD, RX_SUB);
   const auto frames = load_sets({"line_rate", "l2_events"});
   set_lanes(b, Lane::RANDOM, 8);
 
@@ -639,11 +630,8 @@ void test_unlocked(Bench& b) {
 
 // 64-byte frames at the minimum gap on every port in both directions
 void test_time_line_rate(Bench& b) {
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, port % 2 ? 75.0 : -75.0);
-  b.run_core(24);
-  commit_ports(b, rx_settings(0x2000, 0, {ADD, ADD, ADD, ADD}, 0b0001),
+  start_locked(b, {-75, 75}, rx_settings(0x2000, 0, {ADD, ADD, ADD, ADD}, 0b0001),
                rx_settings(0x3000, 0, {SUB, ADD, SUB, SUB}, 0b0010));
-  await_lock(b, all_ports(), "lock");
   const auto frames = load_sets({"line_rate"});
   for (Lane lane : {Lane::ZERO, Lane::FOUR}) {
     set_lanes(b, lane);
@@ -671,10 +659,7 @@ void test_time_line_rate(Bench& b) {
 // Corner cases
 // ----------------------------------------------------------------------------
 void lock_and_commit(Bench& b, const Settings& tx, const Settings& rx) {
-  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, (port * 37 % 200) - 100.0);
-  b.run_core(24);
-  commit_ports(b, tx, rx);
-  await_lock(b, all_ports(), "lock");
+  start_locked(b, {-100, -63, -26, 11, 48, 85, -78, -41}, tx, rx);
 }
 
 // loads across a second rollover and steps while ingress frames are between sample and field
