@@ -521,9 +521,9 @@ into the seconds modulo 2^48.
 Ingress operand
 ---------------
 
-F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress latency
-and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The ingress time
-is valid for the frame when the follower is locked in cycle s (section 7.3).
+F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress
+latency and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The
+ingress time is valid for the frame when the follower is locked in cycle s (section 7.3).
 
 The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clock edge at which the start word is
 captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
@@ -541,8 +541,8 @@ Design
 Each port has a time follower in its receive domain (agr_tfollow) and a watch in the core (agr_tfwatch). The
 follower keeps a 64-bit counter F in 2^-16 ns, with no bits below that unit, and drives it on o_time. F
 advances at every receive edge by an increment of nominally 2.56 ns (167,772 units), which a PI loop corrects.
-The ideal value of F during the receive cycle that ends at edge t is R_cont(t), so F leads the counter value at
-the start of that cycle by one increment.
+The ideal value of F during the receive cycle that ends at edge t is R_cont(t), so F leads the counter value
+at the start of that cycle by one increment.
 
 The phase error is measured against bits 29:18 of the residence counter (4 ns units). The core sends them in
 Gray code from a register, and each follower samples them through three synchronizer stages. The mean lag of
@@ -586,10 +586,10 @@ acknowledge is high. The crossings are listed below.
      - core to follower
      - 2
      - 1
-   * - Settings (TF_GAIN, TF_LOCK_BOUND bits 15:4, TF_LOCK_COUNT)
+   * - Settings (TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT bits 15:8), four bits at a time
      - core to follower
      - 2
-     - register reset values
+     - 0, with the copy at the register reset values
    * - Snapshot request, heartbeat
      - follower to core
      - 2
@@ -604,9 +604,9 @@ The hold, acknowledge and lock chains reset high, so that only a low level seen 
 Acquisition
 ~~~~~~~~~~~
 
-A follower leaves its receive reset, and the end of a core reset, in acquisition. It goes through the states
-below, in order. C is the binary value of the synchronized Gray code in the current receive cycle, and C·2^18
-the coarse time in 2^-16 ns.
+A follower is in acquisition after its receive reset and after a core reset. It goes through the states below,
+in order. C is the binary value of the synchronized Gray code in the current receive cycle, and C·2^18 the
+coarse time in 2^-16 ns.
 
 .. list-table::
    :header-rows: 1
@@ -634,10 +634,10 @@ the coarse time in 2^-16 ns.
      - WAIT on a slip or when the synchronized hold is high
 
 The age check refuses a snapshot that is older than 256 ns by the time it is used, and the wait near bit 29
-keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip is
-a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT, so
-it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested before
-the hold rose, so that snapshot is discarded too.
+keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip
+is a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT,
+so it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested
+before the hold rose, so that snapshot is discarded too.
 
 Loop
 ~~~~
@@ -674,12 +674,13 @@ Lock
 ~~~~
 
 The lock detector works on a filtered error φ in 2^-12 ns, cleared at the phase set and updated in SETTLE and
-TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ floor(TF_LOCK_BOUND /
-16), so bits 3:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
+TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ 16 × floor(TF_LOCK_BOUND /
+256), so bits 7:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
 response to a step of the sampling phase, so the sawtooth of section 9.5.1 does not take the follower out of
 lock. The filter and the reset bound are matched to the reset gains, and slower gains need a larger bound.
 
-A lock counter is loaded with TF_LOCK_COUNT at the start of TRACK. In each TRACK cycle it counts down to zero
+A lock counter is loaded with N = 256 × floor(TF_LOCK_COUNT / 256) at the start of TRACK, so bits 7:0 of
+TF_LOCK_COUNT are ignored. In each TRACK cycle it counts down to zero
 while the error is in bound and is loaded again when it is not. The rules for o_locked are listed below.
 
 .. list-table::
@@ -688,7 +689,7 @@ while the error is in bound and is loaded again when it is not. The rules for o_
    * - Event
      - o_locked
    * - TRACK cycle in bound with the counter at zero
-     - Set at the end of that cycle, so lock follows TF_LOCK_COUNT + 1 cycles in bound in a row
+     - Set at the end of that cycle, so lock follows N + 1 cycles in bound in a row
    * - TRACK cycle out of bound
      - Cleared at the end of that cycle
    * - Slip, synchronized hold high, or any state but TRACK
@@ -702,31 +703,58 @@ Heartbeat, hold and lock status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 o_heartbeat is bit 25 of F, which changes every 512 ns of follower time. Because the increment stays between
-1.5 and 3.6 ns, it changes at least once every 342 receive cycles (876 ns). It is 0 while the receive domain is
-in reset.
+1.5 and 3.6 ns, it changes at least once every 342 receive cycles (876 ns). It is 0 while the receive domain
+is in reset.
 
 The watch counts core cycles in a timer that restarts in every cycle in which the synchronized heartbeat
-differs from its value in the previous cycle, or in which the port's acknowledge rises. An acknowledge can only
-rise for a follower whose clock runs. When 1,563 cycles in a row pass without a restart, o_hold rises at the
-next edge. o_hold falls at the edge after a cycle in which the port's acknowledge rises (high after a low
+differs from its value in the previous cycle, or in which the port's acknowledge rises. An acknowledge can
+only rise for a follower whose clock runs. When 1,563 cycles in a row pass without a restart, o_hold rises at
+the next edge. o_hold falls at the edge after a cycle in which the port's acknowledge rises (high after a low
 cycle), which agr_phc gives only to a request of that port. The watch passes the follower's request to agr_phc
 through its synchronizer. While the follower sees the hold, it is in acquisition and never locked.
 
 RX_LOCKED is the follower's synchronized lock level, registered, and reads 0 in every cycle in which o_hold is
-high. After the core reset, and after each hold, the synchronized lock level must have been seen low before
-RX_LOCKED can read 1 again, so that a lock level from before the reset or the clock stop is never trusted. The
-LOCK_LOST cause is set by a one-cycle pulse in the first cycle in which RX_LOCKED reads 0 after reading 1. The
-core reset clears RX_LOCKED without a pulse.
+high. After the core reset, the synchronized lock level must have been seen low before RX_LOCKED can read 1,
+and after a hold it must have been seen low in the last cycle of the hold or later. A lock level from before
+the reset or the clock stop is therefore never trusted. The LOCK_LOST cause is set by a one-cycle pulse in the
+first cycle in which RX_LOCKED reads 0 after reading 1. The core reset clears RX_LOCKED without a pulse.
 
 Settings
 ~~~~~~~~
 
-The follower takes TF_GAIN, bits 15:4 of TF_LOCK_BOUND and TF_LOCK_COUNT through two synchronizer stages and
-one more register. It uses the registered value only in a cycle in which that value equals the synchronized
-one. In any other cycle the proportional term is 0, and the integral term, the lock counter and o_locked keep
-their values. A write that completes at core edge E is therefore in use from the third or fourth receive edge
-after E on, and the loop and lock detector pause for at most two cycles before that. The register reset values are
-KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+The follower keeps its own copy of the 26 setting bits it uses: KP_SHIFT, KI_SHIFT and bits 15:8 of
+TF_LOCK_BOUND and of TF_LOCK_COUNT. They are taken in as eight slices of four bits, listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Bits
+   * - 0, 1
+     - TF_LOCK_COUNT bits 11:8, 15:12
+   * - 2, 3
+     - TF_LOCK_BOUND bits 11:8, 15:12
+   * - 4
+     - KI_SHIFT bits 3:0
+   * - 5
+     - KP_SHIFT bits 2:0, KI_SHIFT bit 4
+   * - 6
+     - 0, 0, KP_SHIFT bits 4:3
+   * - 7
+     - 0
+
+In every receive cycle the next slice in turn enters a two-stage synchronizer, and two cycles later it is
+compared with the same slice of the copy. A slice that differs replaces its part of the copy at the end of
+that cycle. A sweep is the eight compares of slices 0 to 7. The copy is in use from the end of a sweep that
+found no difference until the next difference. While the copy is not in use, the proportional term is 0,
+and the integral term, the lock counter and o_locked keep their values. A slice sampled while a write lands
+can mix old and new bits, but the copy is not used again before a whole sweep has seen every slice settled.
+
+A write that completes at core edge E is therefore in use from the 12th to the 26th receive edge after E on,
+and the copy is out of use for at most 23 receive cycles before that. A write that changes none of the 26
+bits has no effect. The receive reset sets the copy to the register reset values, which are in use from the
+10th edge at which i_rst_n is sampled high. The register reset values are KP_SHIFT 6, KI_SHIFT 14,
+TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
 
 Resets and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -773,19 +801,19 @@ time is reported valid.
 Acquisition and accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the reset settings, a follower locks about 4,620 receive cycles (11.8 µs, about 4,620 core cycles) after the
-end of its receive reset or of the core reset. This is about ten cycles of handshake, one cycle of phase set,
-512 cycles of SETTLE and 4,097 cycles in bound. A wait near the wrap of bit 29 adds up to about 200 cycles
-(0.5 µs). The same time applies at every offset from −100 to +100 ppm, because the phase set leaves only the
-sampling error and the proportional loop removes it within SETTLE.
+At the reset settings, a follower locks about 4,620 receive cycles (11.8 µs, about 4,620 core cycles) after
+the end of its receive reset or of the core reset. This is about ten cycles of handshake, one cycle of phase
+set, 512 cycles of SETTLE and 4,097 cycles in bound. A wait near the wrap of bit 29 adds up to about 200
+cycles (0.5 µs). The same time applies at every offset from −100 to +100 ppm, because the phase set leaves
+only the sampling error and the proportional loop removes it within SETTLE.
 
-The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left by
-the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
+The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left
+by the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
 residence counter's 16 hidden bits have drifted against the 0.16 ns pattern (after seconds at the reset
 increment). These figures were measured by a simulation of agr_phc, agr_tfwatch and agr_tfollow alone, which
-is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm of
-10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and a
-mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
+is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm
+of 10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and
+a mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
 1.16 ns, depending on the phase.
 
 Settings and commit
@@ -826,7 +854,6 @@ is counted exactly.
 o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
 writing one. A set event in the same cycle as a clearing write leaves the bit set.
 
-<<<<<<< ours
 Event unit
 ==========
 
@@ -850,61 +877,10 @@ reached.
 When no load or step takes effect at E_{n+1} or E_{n+2} and the increment does not change between E_n and
 E_{n+2}, the error e = T_{n+2} − t of the rising edge is bounded as shown below. Without a slew the pulse
 therefore rises at the core edge whose time of day is nearest the target.
-=======
-Two-step queue
-==============
-
-Entries and sources
--------------------
-
-The queue holds TSQ_DEPTH entries that every port shares. An entry is a tag in the TSQ_TAG layout and a time
-word in the TSQ_TIME layout. Only the bits that can be non-zero are stored, so the PORT field takes
-max(clog2(NUM_PORTS), 1) bits and an entry is 63 bits at four ports and 64 bits at eight. The sources and the
-fields they give are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Source
-     - Offered
-     - Tag
-     - Time word
-   * - Egress path of port p
-     - o_ts_valid pulse
-     - KIND 0, DIR 0, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
-     - Seconds bits 1:0 and nanoseconds of the egress time-of-day operand
-   * - Ingress path of port p
-     - o_ts_valid pulse, through the port's mailbox
-     - KIND 0, DIR 1, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
-     - Ingress time (section 12.3)
-   * - Event input e
-     - Capture pulse of agr_event
-     - KIND 1, DIR 0, PORT e, TYPE, DOMAIN and SEQ_ID zero
-     - Captured time word
-
-STEP is set when the step epoch of the entry differs from the core step epoch in the entry's intake cycle. The
-entry's epoch is the one that the path sampled in the frame's sample cycle, or the one that agr_event gave
-with the capture.
-
-Intake
-------
-
-Each egress path and each event input has a one-entry holding register, and each ingress path has a mailbox
-(section 12.4). A source that offers an entry while its holding register still waits drops the new entry and
-counts it, and the waiting entry keeps its place. When the waiting entry is granted in the same cycle, the new
-entry takes the register.
-
-An arbiter grants one entry per cycle in a fixed order: the mailboxes of ports 0 to NUM_PORTS−1, then the
-egress holding registers of ports 0 to NUM_PORTS−1, then event inputs 0 and 1. A mailbox entry can therefore
-wait at most NUM_PORTS−1 cycles. Every entry then passes the same pipeline, so entries are written in the
-order of their grants. The cycle numbers used by verification are given below, counted from the cycle g of
-the grant.
->>>>>>> theirs
-
-.. list-table::
-   :header-rows: 1
-
-<<<<<<< ours
    * - Case
      - Bound of e
    * - No slew
@@ -941,86 +917,10 @@ of day are ignored. A target whose seconds are 2^31 or more ahead of the time-of
 counts as reached, so such a start is missed at arming.
 
 The strobe is controlled as listed below. E is the edge that ends the access phase of the write.
-=======
-   * - Cycle
-     - Event
-   * - c, c+1
-     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1
-   * - g
-     - Grant. A mailbox entry is granted in the first cycle in which its core side shows it, unless an
-       earlier mailbox in the order is granted
-   * - g+1
-     - Intake cycle. The time of day, the residence counter and the step epoch of this cycle are used
-   * - g+3
-     - Write, or refusal when COUNT equals TSQ_DEPTH in this cycle. TSQ_PUSH or TSQ_DROP is raised
-   * - g+4
-     - COUNT includes the entry, and a TSQ_TAG read can return it
-
-A TSQ_TAG read in the write cycle does not make room for the entry: a queue that is full at the start of the
-cycle refuses it. The read pops the head as it was before the write, so an empty queue answers that read
-with PSLVERR and holds the new entry afterwards.
-
-Ingress time
-------------
-
-Let T and R be the time of day and the residence counter in the intake cycle and a the ingress correction
-operand of the frame. Only bits 39:8 of R and a are used (2^-8 ns units). The residence since arrival is
-d = (R[39:8] − a[39:8]) mod 2^32, taken as a signed 32-bit number, so it covers ±8.38 ms. The time word is then
-computed as listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Value
-   * - Fine time
-     - y = (T.nsec × 256 + T.frac[31:24]) − d
-   * - Nanoseconds
-     - n = floor((y + 128) / 256), so a tie rounds up
-   * - Borrow
-     - n < 0 gives n + 10^9 and seconds bits 1:0 minus 1, modulo 4
-   * - Carry
-     - n ≥ 10^9 gives n − 10^9 and seconds bits 1:0 plus 1, modulo 4
-   * - Time word
-     - Seconds bits 1:0 of T with the borrow or carry, and n
-
-Because T and R advance by the same increment, the result does not depend on the intake cycle as long as no
-load, step or slew falls between arrival and intake. The truncation of T and R to 2^-8 ns can still move a
-result by 1 ns when y + 128 lies within 2^-8 ns of a multiple of 256. Egress and event time words take the
-same fold with d = 0, which leaves every nanoseconds value below 10^9 unchanged.
-
-Ingress mailbox
----------------
-
-The receive side of the mailbox captures the entry in the cycle of o_ts_valid: the tag fields, bits 39:8 of
-o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
-two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
-side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
-free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
-
-An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
-the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,
-which frames of 64 bytes or more always give.
-
-Drops and interrupts
---------------------
-
-TSQ_DROPS counts every dropped entry: a refusal by a full queue, a new entry at a waiting holding register and
-a new entry at a mailbox that is not free. Several drops in one cycle add their number. The count is 32 bits,
-wraps and is cleared only by the core reset. TSQ_DROP is raised in every cycle with at least one drop and
-TSQ_PUSH in every cycle with a write.
-
-Queue resets
-------------
-
-The effect of each reset on the queue is given below. The mailbox relies on the minimum reset lengths of
-section 3.
->>>>>>> theirs
-
-.. list-table::
-   :header-rows: 1
-
-<<<<<<< ours
    * - Event
      - Effect
    * - STROBE_CTRL write with ARM = 1 while disarmed
@@ -1056,32 +956,10 @@ and on which edge. Let the input change at time τ and let E_a be the first core
 first synchronizer stage takes the new level. The edge is seen in cycle a+1, and when it is the selected
 edge of an enabled input the unit drives a one-cycle pulse on o_capture_valid in cycle a+2 and sets the EVENT
 interrupt cause one cycle later. The capture carries the time and step epoch below.
-=======
-   * - Reset
-     - Effect on the queue
-   * - Core
-     - Clears the queue, the holding registers, the pipeline, TSQ_TIME, TSQ_DROPS and the core side of every
-       mailbox. Each receive side sees the core reset through a two-stage synchronizer and drops its held
-       entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
-       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
-   * - Receive, port p
-     - Drops the entry in port p's mailbox and does not count it, unless the core had granted it before the
-       reset reached the core side (two or three core cycles). The receive side takes no entry during the reset
-       or in the first four cycles after it, and counts none. While the receive side is in reset, the core side
-       follows its request toggle, so no entry appears when the reset ends. Other ports are not affected.
-
-No source can create an entry in the queue by a reset alone, and no entry is written twice.
-
-Block interface
----------------
-
-The ports of agr_tsq are listed below. Every port is in the core domain.
->>>>>>> theirs
 
 .. list-table::
    :header-rows: 1
 
-<<<<<<< ours
    * - Output
      - Value
    * - o_capture_time
@@ -1099,50 +977,6 @@ E_{a+1} gives C in the new time scale together with the new epoch.
 Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
 carry the same time. Edges seen in cycles 1 and 2 after the core reset, numbered as for the time-of-day
 clock, are ignored while the synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
-=======
-   * - Port
-     - Dir
-     - Width
-     - Description
-   * - i_clk, i_rst_n
-     - in
-     - 1, 1
-     - Core clock and reset
-   * - i_reg, o_reg_rdata, o_reg_err
-     - in, out, out
-     - reg_req_t, 32, 1
-     - Register request for offsets 0x180 to 0x18C, with combinational read data and PSLVERR
-   * - o_push, o_drop
-     - out
-     - 1, 1
-     - TSQ_PUSH and TSQ_DROP pulses
-   * - i_tod, i_res, i_epoch
-     - in
-     - tod_t, corr_t, epoch_t
-     - Time of day, residence counter and binary step epoch
-   * - i_tx_valid, i_tx_desc, i_tx_tod, i_tx_epoch
-     - in
-     - 1, frame_desc_t, tod_ns_t, epoch_t per port
-     - Egress timestamp outputs of each path
-   * - i_rx_valid, i_rx_tag, i_rx_corr, i_rx_epoch
-     - in
-     - 1, tsq_tag_t, corr_t, epoch_t per port
-     - Core side of each mailbox. The entry is offered while i_rx_valid is high, and only TYPE, DOMAIN,
-       SEQ_ID and bits 39:8 of i_rx_corr are read. The mailbox lowers i_rx_valid in the cycle after
-       o_rx_take, and a level that stays high offers the next entry
-   * - o_rx_take
-     - out
-     - 1 per port
-     - Grant of a mailbox entry, one cycle
-   * - i_rx_drop
-     - in
-     - 1 per port
-     - One dropped ingress entry, one cycle
-   * - i_event_valid, i_event_time, i_event_epoch
-     - in
-     - 1, tsq_time_t, epoch_t per input
-     - Event captures of agr_event
->>>>>>> theirs
 
 Two-step queue
 ==============
@@ -1248,9 +1082,16 @@ Ingress mailbox
 
 The receive side of the mailbox captures the entry in the cycle of o_ts_valid: the tag fields, bits 39:8 of
 o_ts_corr and o_ts_epoch. It holds them and toggles a request. The core side sees the request through a
-two-stage synchronizer and shows the entry to the arbiter. The grant toggles the acknowledge, and the receive
-side is free again when it sees the acknowledge through its own two-stage synchronizer. The mailbox is then
-free within 4 core cycles and 3 receive cycles after the capture edge, plus the arbiter wait.
+two-stage synchronizer, copies the entry into a core register and toggles the acknowledge at the next edge,
+without waiting for the grant. The core register shows the entry to the arbiter until it is granted and
+takes the next entry no earlier than the cycle after the grant. The receive side is free again when it sees
+the acknowledge through its own two-stage synchronizer.
+
+The mailbox is free again within 4 core cycles and 3 receive cycles after the capture edge, whatever the
+arbiter wait, as long as the previous entry has left the core register. At the shortest spacing of 64-byte
+frames, 9 receive cycles, this leaves at least one cycle to spare. The previous entry waits at most
+NUM_PORTS−1 cycles for its grant, so at four ports every port can queue every frame at line rate while the
+queue has room.
 
 An entry that arrives while the mailbox is not free is dropped. The receive side toggles a drop line, which
 the core counts in TSQ_DROPS when it sees the toggle. This needs at least two receive cycles between drops,
@@ -1281,12 +1122,40 @@ section 3.
        entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
        reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
    * - Receive, port p
-     - Drops the entry in port p's mailbox and does not count it, unless the core had granted it before the
-       reset reached the core side (two or three core cycles). The receive side takes no entry during the reset
-       or in the first four cycles after it, and counts none. While the receive side is in reset, the core side
-       follows its request toggle, so no entry appears when the reset ends. Other ports are not affected.
+     - Drops the entry in port p's mailbox and does not count it, unless the core side had copied it into its
+       register before the reset reached the core side (two or three core cycles). A copied entry is queued.
+       The receive side takes no entry during the reset or in the first four cycles after it, and counts none.
+       While the receive side is in reset, the core side follows its request toggle, so no entry appears when
+       the reset ends. Other ports are not affected.
 
 No source can create an entry in the queue by a reset alone, and no entry is written twice.
+
+Implementation figures
+----------------------
+
+The figures below were measured at the default sizes by synthesis with ideal clocks and wires estimated by
+fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entries of 63 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - agr_tsq alone
+     - 9,287 cells, 2,543 flip-flops, worst slack 279 ps
+     - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
+   * - agr_tsq in the default build
+     - 9,331 cells, 2,543 flip-flops
+     - make synth
+   * - Four agr_tsq_mailbox in the default build
+     - 1,691 cells, 556 flip-flops
+     - make synth
+
+Besides the 2,016 storage bits, agr_tsq holds 527 flip-flops: the egress and event holding registers (314),
+the grant and intake stages (131), the push and refusal flags, pointers and count (18), and TSQ_DROPS and
+TSQ_TIME (64). Each mailbox holds its entry twice, on the receive side and in the core register (60 bits
+each), and 19 flip-flops of handshake and synchronizers.
 
 Block interface
 ---------------
@@ -1922,7 +1791,7 @@ The follower registers are listed below.
      - BOUND
      - RW
      - 0x8000
-     - Lock bound. Bits 3:0 are ignored
+     - Lock bound. Bits 7:0 are ignored
 
 .. list-table:: TF_LOCK_COUNT fields
    :header-rows: 1
@@ -1936,7 +1805,7 @@ The follower registers are listed below.
      - COUNT
      - RW
      - 4096
-     - Lock count
+     - Lock count in receive cycles. Bits 7:0 are ignored
 
 The queue registers are listed below. A read of TSQ_TAG pops the head entry and latches its time word into
 TSQ_TIME, so the tag and the time read by one software sequence always belong to one entry. A read of TSQ_TAG
@@ -1969,7 +1838,7 @@ on an empty queue returns zero with PSLVERR and pops nothing.
      - TSQ_DROPS
      - RO
      - 0x0
-     - Dropped entries
+     - Dropped entries, a 32-bit count that wraps
 
 .. list-table:: TSQ_STATUS fields
    :header-rows: 1
@@ -2047,20 +1916,6 @@ on an empty queue returns zero with PSLVERR and pops nothing.
      - RO
      - 0
      - Seconds bits 1:0
-
-.. list-table:: TSQ_DROPS fields
-   :header-rows: 1
-
-   * - Bits
-     - Field
-     - Access
-     - Reset
-     - Description
-   * - 31:0
-     - COUNT
-     - RO
-     - 0
-     - Dropped entries, wraps
 
 The event registers are listed below.
 

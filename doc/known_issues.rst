@@ -48,45 +48,53 @@ The targets and checks below have not been met or not yet run.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 82,787 cells. The eight paths take 63,773, mostly the FCS matrices and
-       the correction and checksum adders, and the queue with its mailboxes 10,234.
+     - Missed. make synth reports 81,076 cells. The eight paths take 54,730, mostly the FCS matrices and
+       the correction and checksum adders, and the queue with its mailboxes 11,022 (agr_tsq 9,331, the
+       four mailboxes 1,691).
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,847 without the followers and the event unit. The queue holds 2,577
-       (2,016 of them storage) and the four mailboxes 304. Each path holds about 430 flip-flops besides
+     - Missed. make synth reports 13,354. The queue holds 2,543 (2,016 of them storage) and the four
+       mailboxes 556, of which 240 are the core registers that keep ingress entries at line rate. Each path holds about 430 flip-flops besides
        its delay line, against an allocation of 320.
    * - At most 5,000 cells for agr_tsq (make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc)
-     - Missed. The block reports 9,502 cells and 2,645 flip-flops. The storage wrapper alone, built as
-       flip-flops at 32 entries of 63 bits, takes 7,137 cells, because every stored bit needs a hold
-       multiplexer and an output inverter besides its flip-flop. Only a latch array or a register-file
-       macro behind agr_ram can reach the target. The rest of the block holds 629 flip-flops: the egress
-       and event holding registers (310), the intake pipeline (240), the drop count and TSQ_TIME (64) and
-       the pointers.
+     - Missed. The block reports 9,287 cells and 2,543 flip-flops with 279 ps to spare. The storage
+       wrapper, built as flip-flops at 32 entries of 63 bits, takes about 7,100 cells, because every stored
+       bit needs a hold multiplexer and an output inverter besides its flip-flop. Only a latch array or a
+       register-file macro behind agr_ram can reach the target. The rest of the block holds 527
+       flip-flops: the egress and event holding registers (314), the grant and intake stages (131), TSQ_DROPS
+       and TSQ_TIME (64), and the flags, pointers and count (18).
    * - Four ports at line rate lose no ingress entry (section 12.4 of the specification)
-     - Not met in the worst case. A mailbox is free again within 4 core cycles and 3 receive cycles after
-       its capture, plus the arbiter wait of up to 3 cycles, while 64-byte frames at the shortest spacing
-       give 9 cycles until the next capture. When all four mailboxes request in one cycle, port 3 waits 3
-       cycles, and if both of its synchronizers then resolve a cycle late, its next entry is dropped and
-       counted. Without that late resolution it is free within 8 cycles. The mailbox has no proof,
-       and it was simulated only with ideal synchronizers, outside the test suite.
+     - Not checked in make test. The unit testbenches send each port's random ingress entries 12 receive
+       cycles apart, and the top-level test tsq_line_rate fails for the checker's reason given below. A
+       simulation outside the test suite, of four mailboxes and agr_tsq with entries 9 receive cycles apart
+       on every port at offsets up to ±100 ppm, lost no entry with ideal synchronizers and with every
+       synchronizer resolving a cycle late, where the previous mailbox lost 43 of 348. The mailbox has no
+       proof.
    * - 2.56 ns on every clock (make synth)
-     - Met with 9 ps to spare by the synthesis tool's layout estimate, in a path. The margin is
-       thin, and by ideal clocks before repair the worst endpoint is at -169 ps. No layout has
-       been run, so the slow and fast corners after routing are not known.
+     - Met with 1 ps to spare by the synthesis tool's layout estimate, from the descriptor select of
+       agr_edit into R6 of an egress path. By ideal clocks before repair the worst endpoint is at -338 ps,
+       from the PTP header pointer through the field positions of agr_place and the FCS unit into R6 of
+       an ingress path. The fan-out of the descriptor select alone takes about 0.6 ns. A path built alone
+       (make synth-path) has -55 ps, in the checksum sum, and -24 ps from the input word into R6. No layout
+       has been run, so the slow and fast corners after routing are not known.
    * - Time follower budget of 1,000 cells and about 120 flip-flops per port
      - Missed. Unit synthesis (make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow,
-       and the same for agr_tfwatch) reports 1,370 cells and 305 flip-flops for agr_tfollow and 84 cells
-       and 23 flip-flops for agr_tfwatch, 1,454 cells and 328 flip-flops a port. The counter (64), the
-       coarse synchronizer (36) and the settings crossing with its stability check (114) alone pass the
-       flip-flop figure.
+       and the same for agr_tfwatch) reports 1,229 cells and 228 flip-flops for agr_tfollow and 84 cells
+       and 23 flip-flops for agr_tfwatch, 1,313 cells and 251 flip-flops a port, with 375 ps to spare by
+       ideal clocks. In make synth the four followers take 5,216 cells and 912 flip-flops. The counter
+       (64), the coarse synchronizer (36), the loop and lock registers (error 18, increment 18, integral 9,
+       filter 16, lock counter 16) and the settings copy with its slice crossing (39) remain. Only a
+       change of the loop's pipeline or of the fixed crossings can reach the flip-flop figure.
    * - Time follower accuracy and lock time
      - The figures in the specification come from a simulation of agr_phc, agr_tfwatch and agr_tfollow
-       alone, outside make test. No unit testbench of the follower exists yet. The top-level tests check
-       every ingress operand against R_cont and the mean over 200 µs at -100, -50, -30, -20, 0, 7, 20, 30,
-       50 and 100 ppm (make top-test-time_accuracy_a, time_accuracy_b and time_accuracy_wander, the last with
-       ±3 ppm of wander), and they met the targets at seeds 1 to 3: a worst error of 1.47 ns, a mean of at
-       most 0.12 ns from 20 ppm on and RX_LOCKED read 11.83 to 11.89 µs after each reset and clock stop. They do not bound the
-       ingress time after an increment or follower setting write, for which the specification gives no
-       bound, and they run only at the reset gains.
+       alone, outside make test. The unit testbench (tb_agr_tfollow) checks lock time and accuracy at seven
+       offsets, but changes the settings only during a receive reset, so a write while locked and the
+       take-up time of the settings are not tested. The top-level tests check every ingress operand against
+       R_cont and the mean over 200 µs at -100, -50, -30, -20, 0, 7, 20, 30, 50 and 100 ppm (make
+       top-test-time_accuracy_a, time_accuracy_b and time_accuracy_wander, the last with ±3 ppm of
+       wander), and they met the targets at seeds 1 to 3: a worst error of 1.47 ns, a mean of at most
+       0.12 ns from 20 ppm on and RX_LOCKED read 11.83 to 11.89 µs after each reset and clock stop. They
+       do not bound the ingress time after an increment or follower setting write, for which the
+       specification gives no bound, and they run only at the reset gains.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
@@ -111,10 +119,25 @@ The targets and checks below have not been met or not yet run.
        agr_tsq alone at two ports and depths 4 and 6, with the write data of the pipeline left as the
        design computes it but not checked against the sources. The ingress time arithmetic, the tag fields
        and the mailbox crossing have no proof.
-   * - Mutants M023, M027 and M029 (reset values in agr_csum and agr_edit)
-     - They survive their test and are accepted by an equivalence proof of agr_path bounded to 12 cycles
-       after reset (dv/mutants/proofs), which covers a first frame starting up to six cycles after reset.
-       An unbounded proof did not finish.
-   * - Mutants M001 and M022
-     - Waived as equivalent by reasoning, with the reasons in dv/mutants/waivers.txt. No waiver is left for
+   * - Mutant M027 (reset value in agr_edit)
+     - It survives its test and is accepted by an equivalence proof of agr_path bounded to 12 cycles after
+       reset (dv/mutants/proofs). An unbounded proof did not finish. On an egress path the value is read
+       once, in the cycle after the first start reaches R5 and before the settings sample, when no field
+       leaves. M029 (the frame status of agr_place) is cleared by one statement at reset and at a frame
+       start, so its fault now reaches every frame and tb_agr_path catches it. M023 (a reset value in
+       agr_csum) is proved equal to the product without a bound.
+   * - Mutant M022
+     - Waived as equivalent by reasoning, with the reason in dv/mutants/waivers.txt. One waiver is left for
        later draws.
+   * - At most 1,100 cells for agr_fcs and 700 for agr_csum in one path (make synth-path)
+     - Missed. make synth-path reports 1,368 cells for agr_fcs and 879 for agr_csum. The FCS unit holds
+       three four-byte advances (one of them on two lanes), a two-byte and a one-byte advance, and the
+       output lanes. The checksum unit holds one shared carry-save tree and end-around add.
+   * - Paths into R6 through agr_edit and agr_fcs (make synth-path)
+     - By ideal clocks before repair they end up to 48 ps short of the clock, and the checksum sum has 45 ps
+       to spare, against an aim of 256 ps on every path. The FCS fold takes about 1.1 ns from the edited
+       word to R6, mostly the four-byte, two-byte and one-byte advances of the FCS word's own bytes.
+   * - Late lanes of the FCS unit
+     - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
+       from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
+       word without FCS bytes, which agr_fcs asserts in simulation.

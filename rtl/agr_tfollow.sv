@@ -24,17 +24,18 @@ module agr_tfollow
   localparam int SYNC_STAGES = 2;
   localparam int GRAY_STAGES = 3;
 
-  // counter split: the low part takes the increment, the high part its carry
-  localparam int LOW_W = RES_GRAY_LSB + RES_GRAY_W;
-  localparam int HIGH_W = CORR_W - LOW_W;
+  // compared bits of the counter, and its split at the increment width
+  localparam int COARSE_W = RES_GRAY_LSB + RES_GRAY_W;
   localparam int INCR_W = 18;
+  localparam int LOW_W = INCR_W;
+  localparam int HIGH_W = CORR_W - LOW_W;
   localparam int ERR_W = 20;
+  localparam int ERR_LSB = 2;
   localparam int INTEG_W = 9;
   localparam int SHIFT_W = 5;
   localparam int FILTER_W = 16;
   localparam int FILTER_DROP = ERR_W - FILTER_W;
   localparam int FILTER_SHIFT = 9;
-  localparam int BOUND_W = 12;
   localparam int COUNT_W = 16;
   localparam int AGE_LSB = 24;
   localparam int HEARTBEAT_BIT = 25;
@@ -46,10 +47,10 @@ module agr_tfollow
   // cycles of synchronizer behind the compare, one cycle of lead of the
   // counter, 1.28 ns of core register phase and 1.92 ns of coarse
   // truncation (10.88 ns).
-  localparam logic [LOW_W-1:0] CROSSING_DELAY = 30'd713032;
+  localparam logic [COARSE_W-1:0] CROSSING_DELAY = 30'd713032;
 
   // value loaded by the phase set, one cycle later than the compare (13.44 ns)
-  localparam logic [LOW_W-1:0] ALIGN_LEAD = 30'd880804;
+  localparam logic [COARSE_W-1:0] ALIGN_LEAD = 30'd880804;
 
   // Smallest shifts: the proportional term stays within 1 ns, so the
   // increment stays above 1.5 ns, and the integral term within 2^9.
@@ -125,57 +126,108 @@ module agr_tfollow
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Only the settings bits in use cross: LOCK_BOUND is compared in 2^-12 ns.
-  // A value is used only in a cycle in which two successive synchronized
-  // samples agree. In any other cycle the loop and the lock detector keep
-  // their state, so a mixture of old and new bits never acts.
-  localparam int CFG_W = 2 * SHIFT_W + BOUND_W + COUNT_W;
+  // Only the settings bits in use cross: the gains, and bits 15:8 of
+  // LOCK_BOUND and LOCK_COUNT. They cross a slice at a time through one
+  // narrow synchronizer, in a sweep over all slices. A slice that differs
+  // from the held copy replaces it, and the copy is used only after a whole
+  // sweep has found no difference. A slice taken while a write lands can
+  // mix old and new bits, so the copy is never used until a later sweep
+  // has seen every slice settled.
+  localparam int LOCK_LSB = 8;
+  localparam int LOCK_W = 16 - LOCK_LSB;
+  localparam int CFG_W = 2 * SHIFT_W + 2 * LOCK_W;
+  localparam int SLICE_W = 4;
+  localparam int SLICE_INDEX_W = 3;
+  localparam int SLICES = 2 ** SLICE_INDEX_W;
+  localparam int CFG_PAD_W = SLICES * SLICE_W;
 
-  logic [  CFG_W-1:0] cfg_in;
-  logic [  CFG_W-1:0] cfg_sync;
-  logic [  CFG_W-1:0] cfg_r;
-  logic               cfg_stable;
-  logic [SHIFT_W-1:0] kp_shift;
-  logic [SHIFT_W-1:0] ki_shift;
-  logic [BOUND_W-1:0] lock_bound;
-  logic [COUNT_W-1:0] lock_count;
+  logic [        CFG_W-1:0] cfg_in;
+  logic [    CFG_PAD_W-1:0] cfg_in_pad;
+  logic [    CFG_PAD_W-1:0] cfg_held;
+  // the padding above the settings is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    CFG_PAD_W-1:0] cfg_merged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        CFG_W-1:0] cfg_r;
+  logic [        CFG_W-1:0] cfg_nxt;
+  logic [SLICE_INDEX_W-1:0] slice_r;
+  logic [SLICE_INDEX_W-1:0] slice_at;
+  logic [      SLICE_W-1:0] slice_in;
+  logic [      SLICE_W-1:0] slice_sync;
+  logic                     slice_diff;
+  logic                     sweep_end;
+  logic                     seen_r;
+  logic                     seen_nxt;
+  logic                     cfg_stable_r;
+  logic                     cfg_stable_nxt;
+  logic                     cfg_stable;
+  logic [      SHIFT_W-1:0] kp_shift;
+  logic [      SHIFT_W-1:0] ki_shift;
+  logic [       LOCK_W-1:0] lock_bound;
+  logic [       LOCK_W-1:0] lock_count;
 
-  localparam logic [CFG_W-1:0] CFG_IN_RESET = {
+  localparam logic [CFG_W-1:0] CFG_RESET = {
     TF_CFG_RESET.kp_shift,
     TF_CFG_RESET.ki_shift,
-    TF_CFG_RESET.lock_bound[COUNT_W-1-:BOUND_W],
-    TF_CFG_RESET.lock_count
+    TF_CFG_RESET.lock_bound[15:LOCK_LSB],
+    TF_CFG_RESET.lock_count[15:LOCK_LSB]
   };
 
   assign cfg_in = {
-    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[COUNT_W-1-:BOUND_W], i_cfg.lock_count
+    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[15:LOCK_LSB], i_cfg.lock_count[15:LOCK_LSB]
   };
 
+  // bits 7:0 of LOCK_BOUND and LOCK_COUNT are not used
+  logic unused_cfg;
+  assign unused_cfg = ^{i_cfg.lock_bound[LOCK_LSB-1:0], i_cfg.lock_count[LOCK_LSB-1:0]};
+
+  // The select is a local register, so only the settings themselves
+  // arrive unrelated to this clock.
+  assign cfg_in_pad = CFG_PAD_W'(cfg_in);
+  assign slice_in   = cfg_in_pad[slice_r*SLICE_W+:SLICE_W];
+
   agr_sync #(
-      .WIDTH      (CFG_W),
+      .WIDTH      (SLICE_W),
       .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(CFG_IN_RESET)
+      .RESET_VALUE('0)
   ) u_cfg_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_d    (cfg_in),
-      .o_q    (cfg_sync)
+      .i_d    (slice_in),
+      .o_q    (slice_sync)
   );
+
+  // compare with the slice that was selected two cycles ago
+  assign slice_at   = slice_r - SLICE_INDEX_W'(SYNC_STAGES);
+  assign cfg_held   = CFG_PAD_W'(cfg_r);
+  assign slice_diff = slice_sync != cfg_held[slice_at*SLICE_W+:SLICE_W];
+  assign sweep_end  = slice_at == SLICE_INDEX_W'(SLICES - 1);
+
+  always_comb begin
+    cfg_merged = cfg_held;
+    cfg_merged[slice_at*SLICE_W+:SLICE_W] = slice_sync;
+    cfg_nxt = cfg_merged[CFG_W-1:0];
+  end
+
+  assign seen_nxt = ~sweep_end & (seen_r | slice_diff);
+  assign cfg_stable_nxt = ~slice_diff & (sweep_end ? ~seen_r : cfg_stable_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_r <= CFG_IN_RESET;
+      cfg_r        <= CFG_RESET;
+      slice_r      <= '0;
+      seen_r       <= 1'b1;
+      cfg_stable_r <= 1'b0;
     end else begin
-      cfg_r <= cfg_sync;
+      cfg_r        <= cfg_nxt;
+      slice_r      <= slice_r + 1'b1;
+      seen_r       <= seen_nxt;
+      cfg_stable_r <= cfg_stable_nxt;
     end
   end
 
-  assign cfg_stable = cfg_sync == cfg_r;
+  assign cfg_stable = cfg_stable_r;
   assign {kp_shift, ki_shift, lock_bound, lock_count} = cfg_r;
-
-  // bits 3:0 of LOCK_BOUND are below the filter resolution
-  logic unused_cfg;
-  assign unused_cfg = ^i_cfg.lock_bound[COUNT_W-BOUND_W-1:0];
 
   // ==========================================================================
   // Registers
@@ -187,7 +239,7 @@ module agr_tfollow
   corr_t time_r, time_nxt;
   logic [INCR_W-1:0] incr_r, incr_nxt;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
-  logic signed [ERR_W-1:0] err_r, err_nxt;
+  logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
   logic slip_r, slip_nxt;
   logic signed [FILTER_W-1:0] filter_r, filter_nxt;
   logic [COUNT_W-1:0] count_r, count_nxt;
@@ -214,25 +266,29 @@ module agr_tfollow
   endfunction
 
   logic [RES_GRAY_W-1:0] coarse;
-  logic [     LOW_W-1:0] coarse_time;
-  logic [     LOW_W-1:0] err_full;
+  logic [  COARSE_W-1:0] coarse_time;
+  // bits 1:0 of the error are below every term, since both shifts are 3 or more
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  COARSE_W-1:0] err_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  err_over;
-  logic [     LOW_W-1:0] align_time;
+  logic [  COARSE_W-1:0] align_time;
   logic                  near_wrap;
   logic                  age_ok;
 
   assign coarse      = from_gray(res_gray_sync);
   assign coarse_time = {coarse, {RES_GRAY_LSB{1'b0}}};
-  assign err_full    = coarse_time + CROSSING_DELAY - time_r[LOW_W-1:0];
+  assign err_full    = coarse_time + CROSSING_DELAY - time_r[COARSE_W-1:0];
 
   // saturation to +-8 ns, which also marks a slip
-  assign err_over    = (err_full[LOW_W-1:ERR_W-1] != '0) && (err_full[LOW_W-1:ERR_W-1] != '1);
+  assign err_over    = (err_full[COARSE_W-1:ERR_W-1] != '0) && (err_full[COARSE_W-1:ERR_W-1] != '1);
 
   always_comb begin
-    err_nxt  = err_full[ERR_W-1:0];
+    err_nxt  = err_full[ERR_W-1:ERR_LSB];
     slip_nxt = err_over;
     if (err_over) begin
-      err_nxt = err_full[LOW_W-1] ? {1'b1, {(ERR_W - 1) {1'b0}}} : {1'b0, {(ERR_W - 1) {1'b1}}};
+      err_nxt = err_full[COARSE_W-1] ? {1'b1, {(ERR_W - ERR_LSB - 1) {1'b0}}}
+          : {1'b0, {(ERR_W - ERR_LSB - 1) {1'b1}}};
     end
     if (!loop_run) begin
       err_nxt  = '0;
@@ -241,10 +297,10 @@ module agr_tfollow
   end
 
   // The phase set is taken only away from the wrap of bits 29:0, and only
-  // from a snapshot younger than 256 ns, so the high part needs no carry.
+  // from a snapshot younger than 256 ns, so bits 63:30 need no carry.
   assign align_time = coarse_time + ALIGN_LEAD;
-  assign near_wrap = (&time_r[LOW_W-1:AGE_LSB]) | (&coarse[RES_GRAY_W-1:AGE_LSB-RES_GRAY_LSB]);
-  assign age_ok = err_full[LOW_W-1:AGE_LSB] == '0;
+  assign near_wrap = (&time_r[COARSE_W-1:AGE_LSB]) | (&coarse[RES_GRAY_W-1:AGE_LSB-RES_GRAY_LSB]);
+  assign age_ok = err_full[COARSE_W-1:AGE_LSB] == '0;
 
   // ==========================================================================
   // Loop filter
@@ -261,8 +317,8 @@ module agr_tfollow
 
   assign kp_used = (kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : kp_shift;
   assign ki_used = (ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : ki_shift;
-  assign prop_wide = (INCR_W + 1)'($signed({err_r, 1'b0}) >>> kp_used);
-  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, 1'b0}) >>> ki_used);
+  assign prop_wide = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
+  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
   assign loop_on = loop_run && cfg_stable;
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
@@ -298,8 +354,10 @@ module agr_tfollow
   logic signed [FILTER_W-1:0] err_coarse;
   logic signed [FILTER_W-1:0] filter_step;
   logic [FILTER_W-1:0] filter_mag;
+  logic [FILTER_W-1:0] bound;
   logic in_bound;
   logic count_zero;
+  logic [COUNT_W-1:0] lock_start;
 
   assign err_coarse = err_r[ERR_W-1:FILTER_DROP];
   assign filter_step = FILTER_W'(((FILTER_W + 1)'(err_coarse) - (FILTER_W + 1)'(filter_r))
@@ -308,9 +366,10 @@ module agr_tfollow
 
   // |filter| <= bound, with the ones' complement for a negative value
   assign filter_mag = filter_r ^ {FILTER_W{filter_r[FILTER_W-1]}};
-  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < FILTER_W'(lock_bound))
-      : (filter_mag <= FILTER_W'(lock_bound));
+  assign bound = FILTER_W'({lock_bound, {(LOCK_LSB - FILTER_DROP) {1'b0}}});
+  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < bound) : (filter_mag <= bound);
   assign count_zero = count_r == '0;
+  assign lock_start = COUNT_W'({lock_count, {LOCK_LSB{1'b0}}});
 
   // ==========================================================================
   // Acquisition and tracking
@@ -359,12 +418,12 @@ module agr_tfollow
         end else if (count_zero) begin
           // a hold still seen here belongs to a snapshot from before it
           state_nxt = hold_sync ? ST_WAIT : ST_TRACK;
-          count_nxt = lock_count;
+          count_nxt = lock_start;
         end
       end
       ST_TRACK: begin
         // the count runs down through in-bound cycles and restarts outside
-        count_nxt = lock_count;
+        count_nxt = lock_start;
         if (hold_sync || slip_r) begin
           state_nxt = ST_WAIT;
         end else if (!cfg_stable) begin
@@ -413,7 +472,7 @@ module agr_tfollow
     if (load) begin
       time_nxt = i_snap;
     end else if (align) begin
-      time_nxt = {time_r[CORR_W-1:LOW_W], align_time};
+      time_nxt = {time_r[CORR_W-1:COARSE_W], align_time};
     end else begin
       time_nxt = {high_nxt[HIGH_W-1:0], low_sum[LOW_W-1:0]};
     end
@@ -495,6 +554,12 @@ module agr_tfollow
   a_lock_reset :
   assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
 
+  // settings copy used only after a clean sweep
+  a_cfg_change_unused :
+  assert property (disable iff (!i_rst_n) past_valid_r && cfg_r != $past(cfg_r) |-> !cfg_stable_r);
+  a_cfg_use_at_sweep_end :
+  assert property (disable iff (!i_rst_n) $rose(cfg_stable_r) |-> $past(sweep_end && !seen_r));
+
   // counter monotonic modulo wrap, by exactly the increment
   corr_t time_past_r;
   logic [INCR_W-1:0] incr_past_r;
@@ -512,7 +577,7 @@ module agr_tfollow
   a_incr_range :
   assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
   a_align_no_carry :
-  assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[LOW_W-1:0]);
+  assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
 `endif
 
 endmodule

@@ -182,32 +182,32 @@ module agr_top
   logic        [NUM_PORTS-1:0] tsq_rx_drop;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
-    gmii_word_t           tx_in;
-    gmii_word_t           tx_out;
-    gmii_word_t           rx_in;
-    gmii_word_t           rx_out;
-    path_settings_t       rx_settings;
-    logic                 rx_settings_valid;
-    path_events_t         rx_events;
-    corr_t                rx_time;
-    logic                 rx_time_valid;
-    logic                 rx_snap_req;
-    logic                 rx_heartbeat;
-    logic                 hold;
+    gmii_word_t                   tx_in;
+    gmii_word_t                   tx_out;
+    gmii_word_t                   rx_in;
+    gmii_word_t                   rx_out;
+    path_settings_t               rx_settings;
+    logic                         rx_settings_valid;
+    path_events_t                 rx_events;
+    corr_t                        rx_time;
+    logic                         rx_time_valid;
+    logic                         rx_snap_req;
+    logic                         rx_heartbeat;
+    logic                         hold;
 
-    logic                 rx_ts_valid;
-    frame_desc_t          rx_ts_desc;
-    corr_t                rx_ts_corr;
-    epoch_t               rx_ts_epoch;
-    logic           [1:0] rx_epoch_gray;
-    epoch_t               rx_epoch;
+    logic                         rx_ts_valid;
+    frame_desc_t                  rx_ts_desc;
+    corr_t                        rx_ts_corr;
+    epoch_t                       rx_ts_epoch;
+    logic           [EPOCH_W-1:0] rx_epoch_gray;
+    epoch_t                       rx_epoch;
 
     // The egress time operand and the ingress time of day are not queued,
     // and the ingress path never flags an old originTimestamp.
     /* verilator lint_off UNUSEDSIGNAL */
-    corr_t                tx_ts_corr;
-    tod_ns_t              rx_ts_tod;
-    logic                 rx_origin_nonzero;
+    corr_t                        tx_ts_corr;
+    tod_ns_t                      rx_ts_tod;
+    logic                         rx_origin_nonzero;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign tx_in.data          = i_tx_mac_data[port];
@@ -232,6 +232,7 @@ module agr_top
         .i_hint          (i_tx_pcs_hint[port]),
         .i_corr_time     (res),
         .i_tod           (tod),
+        .i_epoch         (epoch),
         .i_time_valid    (1'b1),
         .i_settings      (tx_settings[port]),
         .i_settings_valid(1'b1),
@@ -240,12 +241,9 @@ module agr_top
         .o_ts_valid      (tsq_tx_valid[port]),
         .o_ts_desc       (tsq_tx_desc[port]),
         .o_ts_tod        (tsq_tx_tod[port]),
-        .o_ts_corr       (tx_ts_corr)
+        .o_ts_corr       (tx_ts_corr),
+        .o_ts_epoch      (tsq_tx_epoch[port])
     );
-
-    // The path does not yet return the epoch of its sample cycle, so the
-    // epoch at the timestamp pulse stands in for it.
-    assign tsq_tx_epoch[port] = epoch;
 
     // ingress settings and counter crossing, receive clock
     agr_rxcfg u_rxcfg (
@@ -304,7 +302,7 @@ module agr_top
         .o_word          (rx_out),
         .i_hint          (i_rx_pcs_hint[port]),
         .i_corr_time     (rx_time),
-        .i_tod           ('0),
+        .i_epoch         (rx_epoch),
         .i_time_valid    (rx_time_valid),
         .i_settings      (rx_settings),
         .i_settings_valid(rx_settings_valid),
@@ -313,7 +311,8 @@ module agr_top
         .o_ts_valid      (rx_ts_valid),
         .o_ts_desc       (rx_ts_desc),
         .o_ts_tod        (rx_ts_tod),
-        .o_ts_corr       (rx_ts_corr)
+        .o_ts_corr       (rx_ts_corr),
+        .o_ts_epoch      (rx_ts_epoch)
     );
 
     // step epoch in the receive domain
@@ -328,8 +327,7 @@ module agr_top
         .o_q    (rx_epoch_gray)
     );
 
-    assign rx_epoch    = {rx_epoch_gray[1], ^rx_epoch_gray};
-    assign rx_ts_epoch = rx_epoch;
+    assign rx_epoch = {rx_epoch_gray[1], ^rx_epoch_gray};
 
     agr_tsq_mailbox u_tsq_mailbox (
         .i_rx_clk  (i_rx_clk[port]),

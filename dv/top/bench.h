@@ -20,6 +20,9 @@
 #ifndef AGR_MAX_VLAN
 #define AGR_MAX_VLAN 2
 #endif
+#ifndef AGR_TSQ_DEPTH
+#define AGR_TSQ_DEPTH 32
+#endif
 
 class Vagr_top;
 class VerilatedContext;
@@ -33,6 +36,7 @@ using agr_model::Word;
 constexpr int NUM_PORTS = AGR_NUM_PORTS;
 constexpr int NUM_PATHS = 2 * NUM_PORTS;
 constexpr int MAX_VLAN = AGR_MAX_VLAN;
+constexpr int TSQ_DEPTH = AGR_TSQ_DEPTH;
 constexpr int LATENCY = 6;
 constexpr uint64_t CORE_PERIOD_FS = 2560000;
 
