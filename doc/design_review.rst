@@ -41,7 +41,8 @@ The findings of the first review are listed below.
      - Serious
      - An ingress candidate with subtract or add that is not edited leaves with an error character in place
        of its last FCS byte and is counted as errored.
-     - tb_agr_path (ingress error character), top-level ingress_actions
+     - tb_agr_path (ingress error character), top-level ingress_actions, time_unlocked, time_rx_reset,
+       time_control_chars and time_residence
    * - 2
      - UDP/IPv4 insertion with the checksum in lane 4 or 6 of its word. The last bytes of the old
        originTimestamp enter after the checksum has left, so a two-step Sync carrying an estimate leaves
@@ -187,7 +188,7 @@ The cases of the second reading are listed below.
      - Serious
      - Each receive domain sends a heartbeat toggle to the core. When the core sees none for 4 µs it holds
        that follower in acquisition until a new snapshot is loaded.
-     - planned (follower not built)
+     - top-level time_clock_stop (stops of ten wraps, one wrap and 1 µs)
    * - 3
      - A commit to a port whose receive clock is stopped times out. The request is already in the
        synchronizer, and when the clock resumes the port copies the shadow, which by then holds another

@@ -36,21 +36,6 @@ The deviations below are part of the design and are stated in the interface spec
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from
        20 ppm on.
 
-Features not built
-==================
-
-The items below are specified but not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Function
-     - Effect today
-   * - Switch-fabric loop in the top-level testbench
-     - The residence invariant (subtract plus add equals residence time) and the ingress accuracy target
-       need the followers and are not tested.
-
 Targets and checks not yet met
 ==============================
 
@@ -103,14 +88,13 @@ The targets and checks below have not been met or not yet run.
      - The figures in the specification come from a simulation of agr_phc, agr_tfwatch and agr_tfollow
        alone, outside make test. The unit testbench (tb_agr_tfollow) checks lock time and accuracy at seven
        offsets, but changes the settings only during a receive reset, so a write while locked and the
-       take-up time of the settings are not tested. No top-level test checks the ingress operand against
-       its ideal.
-   * - Top-level tests line_rate (with the simulator and under plain Verilator), tsq_line_rate and
-       tsq_reset_rx0 to tsq_reset_rx3 fail
-     - The top-level checker still takes the ingress time as always invalid. The followers now lock about
-       12 µs after reset, so the ingress subtract and add frames that the tests send later are edited, and
-       queued where QUEUE is set, instead of leaving with the error character. Listed in
-       dv/known_failures.txt until the checker models the follower.
+       take-up time of the settings are not tested. The top-level tests check every ingress operand against
+       R_cont and the mean over 200 µs at -100, -50, -30, -20, 0, 7, 20, 30, 50 and 100 ppm (make
+       top-test-time_accuracy_a, time_accuracy_b and time_accuracy_wander, the last with ±3 ppm of
+       wander), and they met the targets at seeds 1 to 3: a worst error of 1.47 ns, a mean of at most
+       0.12 ns from 20 ppm on and RX_LOCKED read 11.83 to 11.89 µs after each reset and clock stop. They
+       do not bound the ingress time after an increment or follower setting write, for which the
+       specification gives no bound, and they run only at the reset gains.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock

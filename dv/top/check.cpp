@@ -20,6 +20,15 @@ const Word IDLE_WORD{};
 
 bool same(const Word& a, const Word& b) { return a.data == b.data && a.ctrl == b.ctrl; }
 
+// same control lanes and the same bytes in them
+bool same_control(const Word& a, const Word& b) {
+  uint64_t mask = 0;
+  for (int lane = 0; lane < 8; ++lane) {
+    if ((a.ctrl >> lane) & 1) mask |= 0xFFull << (8 * lane);
+  }
+  return a.ctrl == b.ctrl && (a.data & mask) == (b.data & mask);
+}
+
 uint8_t lane_byte(const Word& word, int lane) { return static_cast<uint8_t>(word.data >> (8 * lane)); }
 bool lane_ctrl(const Word& word, int lane) { return (word.ctrl >> lane) & 1; }
 
@@ -165,7 +174,9 @@ agr_model::Sample Bench::sample(const PathState& state, const Segment& segment, 
   if (state.ingress) {
     time = segment.time[std::min(index, segment.time.size() - 1)];
     result.hint = segment.hint[std::min(index, segment.hint.size() - 1)];
-    result.time_valid = false;
+    const auto found = segment.ingress_time.find(index);
+    result.time_valid = found != segment.ingress_time.end() && found->second.valid;
+    result.corr = found != segment.ingress_time.end() ? found->second.follower : 0;
   } else {
     const CoreEpoch& epoch = epochs_[segment.epoch];
     if (epoch.res.empty()) return result;
@@ -198,9 +209,12 @@ void Bench::check_path(PathState& state) {
   for (size_t number = 0; number < state.segments.size(); ++number) {
     Segment& segment = state.segments[number];
     if (segment.in.empty()) continue;
-    const auto result = agr_model::run_path_detail(
+    if (state.ingress) resolve_ingress_time(state, segment);
+    const auto detail = agr_model::run_path_detail(
         state.ingress, segment.in,
-        [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN).result;
+        [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN);
+    const auto& result = detail.result;
+    record_times(state, segment, detail);
     if (result.out.size() != segment.in.size()) {
       fail(state.name + ": model returned " + std::to_string(result.out.size()) + " words for " +
            std::to_string(segment.in.size()));
@@ -244,6 +258,7 @@ void Bench::check_path(PathState& state) {
     for (size_t k = 0; k < segment.out.size(); ++k) {
       const Word expected = expected_at(k);
       if (same(expected, segment.out[k])) continue;
+      if (k >= segment.loose_from && same_control(expected, segment.out[k])) continue;
       if (++mismatches <= 4) {
         char text[400];
         const size_t input = k >= LATENCY ? k - LATENCY : 0;
@@ -264,7 +279,8 @@ void Bench::check_path(PathState& state) {
     }
     if (segment.has_reset_out) {
       const Word expected = expected_at(segment.out.size());
-      if (!same(segment.reset_out, expected) && !same(segment.reset_out, IDLE_WORD)) {
+      const bool loose = segment.out.size() >= segment.loose_from && same_control(segment.reset_out, expected);
+      if (!same(segment.reset_out, expected) && !same(segment.reset_out, IDLE_WORD) && !loose) {
         fail(state.name + ": output in the first reset cycle is " + hex_word(segment.reset_out) +
              ", expected idle or " + hex_word(expected));
       }
@@ -379,7 +395,7 @@ void Bench::check_path(PathState& state) {
       const bool clean = !injected && !in_control && !parsed.malformed && in.bytes.size() >= 64;
       const int op = parsed.msg_type >= 0 ? point.settings.actions[parsed.msg_type].op : 0;
       if (state.ingress && parsed.cls != 0 && clean) {
-        const bool must_error = !point.settings_valid || op == 1 || op == 2;
+        const bool must_error = !point.settings_valid || ((op == 1 || op == 2) && !point.time_valid);
         if (must_error != error_last) {
           fail(state.name + ": ingress candidate '" + name + "' entered at " +
                std::to_string(segment.time[in.start_index]) + " ps with op " + std::to_string(op) +

@@ -120,10 +120,12 @@ void test_apb_basic(Bench& b) {
   b.expect_write(REG_SET_TX_LATENCY, 0x00000123, false, "partial strobe", 0x3);
   b.expect_read(REG_SET_TX_LATENCY, 0x00FFFFFF, "SET_TX_LATENCY after a refused write");
 
-  // commit to a port that does not exist
-  b.expect_write(REG_SET_PORT, NUM_PORTS, true, "SET_PORT");
-  b.expect_read(REG_SET_PORT, NUM_PORTS, "SET_PORT");
-  b.expect_write(REG_SET_COMMIT, 1, false, "GO with SET_PORT >= NUM_PORTS");
+  // commit to a port that does not exist, which a 3-bit PORT field can name below eight ports
+  if (NUM_PORTS < 8) {
+    b.expect_write(REG_SET_PORT, NUM_PORTS, true, "SET_PORT");
+    b.expect_read(REG_SET_PORT, NUM_PORTS, "SET_PORT");
+    b.expect_write(REG_SET_COMMIT, 1, false, "GO with SET_PORT >= NUM_PORTS");
+  }
 
   // the shadow is locked while a commit runs
   const Settings tx = make_settings(0x1000, 0, PASS), rx = make_settings(0x2000, 0, PASS);
@@ -500,7 +502,7 @@ void test_line_rate(Bench& b) {
   }
 }
 
-// ingress: no follower, so subtract and add leave with the error character
+// ingress actions, mostly before the followers lock: subtract and add then leave with the error character
 void test_ingress_actions(Bench& b) {
   boot(b);
   const auto frames = frames_of({"l2_events", "udp4_events"});
