@@ -65,7 +65,7 @@ The findings of the first review are listed below.
      - Serious
      - The step epoch is recorded at arrival and an entry converted after a later step carries a step flag.
        Steps and loads are at least 64 cycles apart so the 2-bit epoch cannot wrap.
-     - planned (queue not built)
+     - tb_agr_tsq (STEP from the epochs), top-level tsq tests (STEP against the step history)
    * - 5
      - A Gray-coded event count crosses a one-sided reset. A receive reset turns count 5 into 0 in one cycle,
        so the core adds phantom errors, and a core reset alone shows old errors after reset.
@@ -105,7 +105,7 @@ The findings of the first review are listed below.
        to about 3.0 ns.
      - Serious
      - The converter takes two cycles, within the queue allocation.
-     - planned (queue not built)
+     - tb_agr_tsq (ingress times with borrow and carry into the seconds), make synth
    * - 11
      - For UDP/IPv4 the old correctionField reaches R1 at e+3, not e+2 as the schedule said.
      - Minor
@@ -115,18 +115,18 @@ The findings of the first review are listed below.
      - At eight ports the sixteen sources offer up to 1.6 queue entries a cycle against one write.
      - Minor
      - The limit is stated and the excess is dropped and counted.
-     - planned (queue not built)
+     - tb_agr_tsq_p8d64 (every source at once, drops counted exactly)
    * - 13
      - At eight ports a 64-entry queue is 64 × 64 = 4,096 bits, not the figure given.
      - Minor
      - The entry width is given as a function of NUM_PORTS.
-     - planned (queue not built)
+     - make lint (NUM_PORTS 8 and TSQ_DEPTH 64 builds), tb_agr_tsq_p8d64, top-level tsq_depth64
    * - 14
      - Software reads the time word of an empty queue, an entry is pushed, and the tag read pops it, pairing
        the wrong time with the tag.
      - Minor
      - A TSQ_TAG read pops and latches the time word, so one read sequence returns one entry.
-     - planned (queue not built)
+     - tb_agr_tsq (reads in the write cycle, empty and full), top-level tsq_pop_race
    * - 15
      - The Gray-coded counter moves at most one step a cycle only while the increment is below 4 ns.
      - Minor
@@ -209,8 +209,9 @@ The cases of the second reading are listed below.
        about twelve cycles, so the port's next entry is dropped while the queue has room.
      - Serious
      - The intake serves mailboxes before egress and event entries, and each acknowledge is launched two
-       cycles before its data is taken.
-     - planned (queue not built)
+       cycles before its data is taken. The core side now copies a mailbox entry into a core register as
+       soon as it sees the request and acknowledges at once.
+     - top-level tsq_line_rate, tb_agr_tsq (an entry behind a waiting mailbox)
 
 Review of the path redesign for area
 ====================================
@@ -294,8 +295,8 @@ fcs. The findings are listed below.
        runs again on the FCS word and fails on the idles after the terminate. A trailer at 2040 passes, and
        main fails in the same way.
      - Serious
-     - The trailer check keeps a passed flag, as the other fields do, so a saturated word index cannot
-       repeat it.
+     - Open, listed in the known-issues list. The proposed fix is a passed flag for the trailer check, as
+       the other fields have, so that a saturated word index cannot repeat it.
      - planned (tb_agr_path, trailers at line offsets 2040 to 2047, with the reference taking a trailer
        beyond 2047 as none)
    * - 2
@@ -305,7 +306,7 @@ fcs. The findings are listed below.
        line.
      - Minor
      - The reference takes the domain from the line as well. The specification does not give the tag of a
-       frame with a control character in domainNumber or sequenceId, and it should say so.
+       frame with a control character in domainNumber or sequenceId, and it should say so. Open.
      - planned (tb_agr_path at several seeds)
    * - 3
      - The eight paths of the default build hold 7,304 flip-flops on edit and 7,285 merged, against 7,116
@@ -321,4 +322,4 @@ fcs. The findings are listed below.
        queue section is printed twice.
      - Minor
      - The blocks are resolved to one text.
-     - planned (a check for merge markers in the documents)
+     - none (the documents have no check for merge markers)
