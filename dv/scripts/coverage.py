@@ -42,6 +42,7 @@ def unit_jobs(options):
         top = bench.stem
         files = bench.parent / "files.f"
         folder = options.build / "unit" / top
+        folder.mkdir(parents=True, exist_ok=True)
         data = folder / "coverage.dat"
         build = options.verilator + ["--binary", "--timing", "--assert", "-Wno-fatal",
                                      "--coverage-line", "-j", "2", "-f", str(files),
@@ -203,7 +204,8 @@ def main(argv):
 
     # one harness build, then every test against it
     if not run(options.make + ["--no-print-directory", "-s", "top-build-verilator",
-                               "top-build-verilator-vlan0"] + variables,
+                               "top-build-verilator-vlan0", "top-build-verilator-tsq8",
+                               "top-build-verilator-tsq64"] + variables,
                options.build / "logs" / "harness.build.log", timeout=3600):
         print(f"coverage: harness build failed, see {options.build}/logs/harness.build.log")
         return 1

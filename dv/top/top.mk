@@ -138,6 +138,14 @@ $(TOP_BUILD)/sim-tsq8/Vagr_top $(TOP_BUILD)/sim-tsq64/Vagr_top: $(TOP_BUILD)/sim
 
 top_upper = $(subst tsq,TSQ,$(1))
 
+$(TOP_BUILD)/verilator-tsq8/Vagr_top $(TOP_BUILD)/verilator-tsq64/Vagr_top: \
+    $(TOP_BUILD)/verilator-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+    $(TOP_STAMP)
+	@mkdir -p $(TOP_BUILD)/verilator-$*
+	$(VERILATOR) $(TOP_$(call top_upper,$*)) $(TOP_X_OPTIONS) $(TOP_COVERAGE) \
+	  --Mdir $(TOP_BUILD)/verilator-$* > $(TOP_BUILD)/verilator-$*.log 2>&1 \
+	  || { tail -n 40 $(TOP_BUILD)/verilator-$*.log; exit 1; }
+
 # the builds of TOP_PARAM_BUILDS, for the tests in TOP_PARAM_TESTS
 TOP_PARAM_SIM      := $(foreach build,$(TOP_PARAM_BUILDS),$(TOP_BUILD)/sim-$(build)/Vagr_top)
 TOP_PARAM_VERILATOR := $(foreach build,$(TOP_PARAM_BUILDS),$(TOP_BUILD)/verilator-$(build)/Vagr_top)
@@ -160,7 +168,7 @@ $(addprefix top-build-verilator-,$(TOP_PARAM_BUILDS)): top-build-verilator-%: \
     $(TOP_BUILD)/verilator-%/Vagr_top $(TOP_CASES)/.done
 
 .PHONY: top-build top-build-verilator top-build-vlan0 top-build-verilator-vlan0 top-build-tsq8 \
-        top-build-tsq64 top-tests \
+        top-build-tsq64 top-build-verilator-tsq8 top-build-verilator-tsq64 top-tests \
         top-tests-verilator
 
 top-build: $(TOP_BUILD)/sim/Vagr_top $(TOP_CASES)/.done
@@ -174,6 +182,10 @@ top-build-verilator-vlan0: $(TOP_BUILD)/verilator-vlan0/Vagr_top $(TOP_CASES)/.d
 top-build-tsq8: $(TOP_BUILD)/sim-tsq8/Vagr_top $(TOP_CASES)/.done
 
 top-build-tsq64: $(TOP_BUILD)/sim-tsq64/Vagr_top $(TOP_CASES)/.done
+
+top-build-verilator-tsq8: $(TOP_BUILD)/verilator-tsq8/Vagr_top $(TOP_CASES)/.done
+
+top-build-verilator-tsq64: $(TOP_BUILD)/verilator-tsq64/Vagr_top $(TOP_CASES)/.done
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -197,6 +209,12 @@ $(addprefix top-test-,$(TOP_TSQ8_TESTS)): top-test-%: top-build-tsq8
 
 $(addprefix top-test-,$(TOP_TSQ64_TESTS)): top-test-%: top-build-tsq64
 	$(TOP_RUN) $(TOP_BUILD)/sim-tsq64/Vagr_top +test=$* $(TOP_SIM_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-verilator-,$(TOP_TSQ8_TESTS)): top-verilator-%: top-build-verilator-tsq8
+	$(TOP_RUN) $(TOP_BUILD)/verilator-tsq8/Vagr_top +test=$* $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
+
+$(addprefix top-verilator-,$(TOP_TSQ64_TESTS)): top-verilator-%: top-build-verilator-tsq64
+	$(TOP_RUN) $(TOP_BUILD)/verilator-tsq64/Vagr_top +test=$* $(TOP_X_RUN) $(if $(TOP_SEED),+seed=$(TOP_SEED))
 
 # The tests of one build run in parallel, so the first builds it under a lock and the others find
 # it done.
