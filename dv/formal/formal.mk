@@ -39,13 +39,20 @@ FORMAL_KIND_tsq-prove               := unbounded proof (k-induction), 2 ports, d
 FORMAL_KIND_tsq-prove_odd           := unbounded proof (k-induction), 2 ports, depth 6
 FORMAL_KIND_tsq-cover               := cover, every statement reached within 24 cycles
 
-.PHONY: formal formal-ci $(FORMAL_RUNS)
+.PHONY: formal formal-ci formal-all formal-ci-all $(FORMAL_RUNS)
 
 # Every proof must end in PASS. A failed, undecided or timed-out proof makes
 # the solver runner exit non-zero, and the target fails with it.
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+# the proofs run side by side, one solver each
+formal:
+	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target formal-all
 
-formal-ci: $(addprefix formal-,$(FORMAL_CI))
+formal-ci:
+	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target formal-ci-all
+
+formal-all: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-ci-all: $(addprefix formal-,$(FORMAL_CI))
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
