@@ -229,9 +229,16 @@ def main(argv):
         print(f"coverage: merge failed, see {options.build}/logs/merge.log")
         return 1
 
+    # A file without procedural blocks (the package, the top's wiring) has no
+    # line coverage points; any other file without data was never run.
     files = parse_info(info)
     rtl = {f"rtl/{path.name}" for path in Path("rtl").glob("*.sv")}
-    absent = sorted(rtl - set(files) - {"rtl/agr_pkg.sv"})
+    absent = sorted(rtl - set(files))
+    procedural = re.compile(r"^\s*always(_ff|_comb|_latch)?\b", re.M)
+    pointless = [name for name in absent if not procedural.search(Path(name).read_text(encoding="utf-8"))]
+    absent = [name for name in absent if name not in pointless]
+    if pointless:
+        print("coverage: no coverage points in " + " ".join(pointless))
     if absent:
         print("coverage: no data for " + " ".join(absent))
         return 1

@@ -9,20 +9,25 @@ area is the emphasis, so there are no frame buffers and no SRAM.
 ## Block diagram
 
 ```
-                       i_clk (core and transmit)                   i_rx_clk[p] (receive)
-                 +------------------------------------+     +-----------------------------------+
-  MAC tx  ------>| agr_path egress  R1..R6 (6 words)  |---->| PCS tx                            |
-                 |  gmii  parse  tscalc  edit         |     |                                   |
-                 |  csum  fcs               ^ R, T    |     |                                   |
-                 +--------------------------|---------+     +-----------------------------------+
-                                            |
-                 +-----------+      +--------------+        +-----------------------------------+
-  APB4 <-------->| agr_regs  |----->|   agr_phc    |  PCS rx| agr_path ingress  R1..R6          |--> MAC rx
-  o_irq <--------| counters, |      | time of day, |  ----->|  same units, ingress operands     |
-                 | shadow,   |      | residence    |        +-----------------------------------+
-                 | commit    |<---->+--------------+        | agr_rxcfg: ingress settings,      |
-                 +-----------+   settings and event toggles | counter toggles (receive domain)  |
-                                 across agr_sync            +-----------------------------------+
+                       i_clk (core and transmit)                       i_rx_clk[p] (receive)
+                 +------------------------------------+         +-----------------------------------+
+  MAC tx  ------>| agr_path egress  R1..R6 (6 words)  |-------->| PCS tx                            |
+                 |  gmii parse tscalc edit place      |         |                                   |
+                 |  csum fcs                ^ R, T    |         |                                   |
+                 +---------------|----------|---------+         +-----------------------------------+
+                         entries |          |
+                 +---------------v--+  +--------------+         +-----------------------------------+
+  APB4 <-------->| agr_tsq (queue,  |  |   agr_phc    | PCS rx  | agr_path ingress  R1..R6          |--> MAC rx
+                 | latch array)     |<-| time of day, | ------->|  same units, operand F - L - H    |
+                 +------------------+  | residence    |         +-----------------------------------+
+  o_irq <--------| agr_regs         |  +--------------+         | agr_tfollow: follower counter F   |
+                 | counters, shadow,|    | Gray 29:18, snapshot |  PI loop, lock, heartbeat         |
+                 | commit, irq      |    +--------------------->| agr_rxcfg: ingress settings       |
+                 +------------------+  +--------------+         | agr_tsq_mailbox: receive side     |
+  o_pps, o_strobe <--------------------| agr_event    |         +-----------------------------------+
+  i_event[1:0] ----------------------->| 1PPS, strobe,|           core side: agr_tfwatch (heartbeat,
+                                       | captures     |           hold, RX_LOCKED), mailbox intake
+                                       +--------------+
 ```
 
 ## Features
@@ -32,23 +37,27 @@ area is the emphasis, so there are no frame buffers and no SRAM.
   with hop-by-hop and destination-options headers.
 - Per-port, per-direction, per-messageType actions: pass, subtract, add, insert originTimestamp with
   twoStepFlag cleared, asymmetry, queue.
-- RFC 1624 update of the UDP/IPv4 checksum and delta CRC-32 update of the FCS, so a frame's checksum and
-  FCS status is preserved.
+- RFC 1624 update of the UDP/IPv4 checksum, update of the UDP/IPv6 checksum trailer and delta CRC-32 update
+  of the FCS, so a frame's checksum and FCS status is preserved.
 - Time-of-day clock with 48-bit seconds, 30-bit nanoseconds and 32-bit fraction, frequency adjust, phase
   step, load, capture and bounded-rate slew, and a 64-bit residence counter in correctionField units.
+- One time follower per receive clock: a local copy of the residence counter, loaded from a snapshot and
+  kept locked by a PI loop over the Gray-coded counter bits 29:18, with lock detect and a heartbeat watch.
+- A two-step timestamp queue of TSQ_DEPTH entries (8 to 64) shared by every port and direction and by the
+  two event inputs, with one-entry ingress mailboxes and an atomic tag and time read.
+- 1PPS, an epoch-aligned periodic strobe and two event-capture inputs.
 - APB4 register file with a shared settings shadow and commit, per-port edited, skipped and errored
   counters, and interrupts. The C register header is sw/agr_regs.h.
 
-The time followers, the two-step timestamp queue, 1PPS, the strobe and event capture are specified but not
-built yet. doc/known_issues.rst lists them with every open deviation and failing test.
+doc/known_issues.rst lists every open deviation, missed target and known test failure.
 
 ## Documents
 
 | Document | Contents |
 | --- | --- |
-| doc/interface.rst | Ports, timing, frame rules, time arithmetic and the register map |
-| doc/design_review.rst | Faults found in the plan, their fixes and the tests that cover them |
-| doc/known_issues.rst | Deviations, features not built, missed targets and failing tests |
+| doc/interface.rst | Ports, timing, frame rules, time arithmetic, followers, queue, event unit and register map |
+| doc/design_review.rst | Faults found in the plan and in the path redesign, their fixes and the tests that cover them |
+| doc/known_issues.rst | Deviations, missed targets, checks not run and failing tests |
 | tools/README.rst | The team tools, their versions and which one runs each step |
 
 ## Building and testing
@@ -56,7 +65,7 @@ built yet. doc/known_issues.rst lists them with every open deviation and failing
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants coverage formal-ci
 ```
 
 `.ci/run` installs the packages it needs (tshark, scapy, zlib) and runs that command. The targets are listed
@@ -65,31 +74,49 @@ below.
 | Target | What it does |
 | --- | --- |
 | lint | Verilator -Wall and slang on the default build and at NUM_PORTS 1 and 8, MAX_VLAN 0, TSQ_DEPTH 8 and 64 |
-| test | Unit testbenches in the simulator, the register header check, the model self-test and the top-level tests |
-| elab | Synthesis reads the whole design and fails on a latch, a combinational loop or an undriven or multiply driven net |
-| synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
+| test | Unit testbenches in the simulator, the register header check, the model self-test and the top-level tests (also at NUM_PORTS 1 and 8, MAX_VLAN 0 and 1, TSQ_DEPTH 8 and 64) |
+| elab | Synthesis reads the whole design and fails on a latch outside the queue storage and its clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
+| coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test |
+| formal-ci | The unbounded proofs of the path and the queue and the bounded path proofs at depth 20 |
+| formal | Every proof, with the bounded path proofs at depth 30 (not in CI) |
+| synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
 | synth-path | Synthesis of one egress path alone (not in CI) |
-| formal | SymbiYosys proofs of the path invariant (not in CI) |
 
-CI runs `make lint test elab mutants`. The commands of the team tools are kept in tools/, and
-tools/README.rst says which tool runs each step.
+The commands of the team tools are kept in tools/, and tools/README.rst says which tool runs each step.
 
 ## Measured results
 
 The figures below are for the default build (four ports, two VLAN tags, 32-entry queue) at the ASAP7 slow
-corner with a 2.56 ns clock. The followers and the event unit are not built, so the area figures leave
-them out.
+corner with a 2.56 ns clock.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Added latency | 6 cycles for every word of every test | exactly 6 | test |
-| Line rate | 64-byte frames at minimum gap on four ports, both directions, every frame checked | line rate | test (top.line_rate) |
-| Cells | 82,787 | at most 60,000 | synth |
-| Flip-flops | 11,847 | at most 10,000 | synth |
-| Clock | met with 9 ps to spare by the layout estimate | 2.56 ns | synth |
-| One egress path | 8,836 cells, 940 flip-flops (432 in the delay line) | | synth-path |
-| Queue alone | 9,502 cells, 2,645 flip-flops (2,016 in storage), 278 ps to spare by ideal clocks | at most 5,000 cells | synth TOP=agr_tsq SDC=syn/agr_tsq.sdc |
-| Planted faults | 25 caught by their test, 3 accepted by a proof bounded to 12 cycles, 2 waived | 30 | mutants |
+| Line rate | 64-byte frames at minimum gap on four ports, both directions, every frame checked | line rate | test (top.line_rate, top.time_line_rate) |
+| Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
+| Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
+| Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
+| Cells | 75,880 (missed) | at most 60,000 | synth |
+| Flip-flops | 11,595 and 2,048 latches of queue storage (missed) | at most 10,000 | synth |
+| Clock | met with 42 ps to spare by the layout estimate, -209 ps by ideal clocks before repair (tenth-of-period margin missed) | 2.56 ns | synth |
+| Line and branch coverage | 98.1% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
+| Planted faults | 38 rows: 35 caught by their test, 1 proved equal, 2 waived by reasoning | caught | mutants |
 
-The cell, flip-flop and queue cell targets are missed. doc/known_issues.rst gives the details.
+The budget per block below sums to both area targets with every unit counted. The measured figures come
+from one run of make synth.
+
+| Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
+| --- | --- | --- | --- | --- | --- |
+| agr_path | 8 | 40,000 | 53,404 | 5,456 | 7,286 |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 7,174 | 700 | 1,152 (and 2,048 latches) |
+| agr_tfollow | 4 | 4,000 | 5,180 | 480 | 912 |
+| agr_phc | 1 | 3,000 | 4,002 | 600 | 655 |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 4,449 | 1,150 | 1,296 |
+| agr_event | 1 | 1,500 | 1,261 | 150 | 186 |
+| agr_top (watches, synchronizers) | 1 | 500 | 410 | 100 | 108 |
+| Margin | | 2,500 | | 1,364 | |
+| Total | | 60,000 | 75,880 | 10,000 | 11,595 |
+
+Both area targets are missed after two attempts at the path, and doc/known_issues.rst gives the details.
+No layout has been made, so no routed figures exist.
