@@ -22,8 +22,7 @@ correctionField units (2^-16 ns). Ingress subtracts the arrival time from correc
 departure time, so the residence time across any fabric between two ports is carried in the frame.
 
 The block is configured through a 32-bit APB4 register file. This document describes everything that is
-visible at the ports and registers. Functions that are not built yet are listed in the known-issues list, and
-their registers are described here so that software and the register header do not change later.
+visible at the ports and registers.
 
 Parameters
 ----------
@@ -1214,9 +1213,7 @@ Register map
 Registers are 32 bits wide at word-aligned byte offsets. Address bits 1:0 are ignored. Every transfer
 completes in its access phase (zero wait states). PSLVERR is returned, and a write has no effect, for an
 unmapped offset, a write with PSTRB other than 0xF, and every refusal listed below. PPROT is ignored. A
-write-only register reads as zero, and a write to a read-only register is ignored without PSLVERR. Registers
-of functions not yet built are decoded, read as their reset values and ignore writes until the function is
-built.
+write-only register reads as zero, and a write to a read-only register is ignored without PSLVERR.
 
 The global registers are listed below.
 
