@@ -634,7 +634,7 @@ coarse time in 2^-16 ns.
 
 The age check refuses a snapshot that is older than 256 ns by the time it is used, and the wait near bit 29
 keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip
-is a phase error that saturates (|e| of 8 ns or more, section 9.5.3) and always returns the follower to WAIT,
+is a phase error that saturates (an error magnitude of 8 ns or more, section 9.5.3) and always returns the follower to WAIT,
 so it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested
 before the hold rose, so that snapshot is discarded too.
 
@@ -673,7 +673,7 @@ Lock
 ~~~~
 
 The lock detector works on a filtered error φ in 2^-12 ns, cleared at the phase set and updated in SETTLE and
-TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when |φ| ≤ 16 × floor(TF_LOCK_BOUND /
+TRACK as φ := φ + floor((floor(e / 16) − φ) / 512). The error is in bound when abs(φ) ≤ 16 × floor(TF_LOCK_BOUND /
 256), so bits 7:0 of TF_LOCK_BOUND are ignored. The filter spans about 512 cycles, longer than the loop's
 response to a step of the sampling phase, so the sawtooth of section 9.5.1 does not take the follower out of
 lock. The filter and the reset bound are matched to the reset gains, and slower gains need a larger bound.
