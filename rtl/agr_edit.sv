@@ -72,14 +72,6 @@ module agr_edit
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [AGE_W-1:0] age_t;
 
-  function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
-    logic [DATA_W-1:0] swapped;
-    for (int index = 0; index < LANES; index++) begin
-      swapped[DATA_W-BYTE_W*(index+1)+:BYTE_W] = value[BYTE_W*index+:BYTE_W];
-    end
-    return swapped;
-  endfunction
-
   gmii_word_t word_r2;
   gmii_word_t word_r4;
   gmii_word_t word_r5;

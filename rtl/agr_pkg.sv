@@ -9,6 +9,7 @@ package agr_pkg;
   localparam int LANES = 8;
   localparam int DATA_W = 64;
   localparam int CTRL_W = 8;
+  localparam int LANE_W = DATA_W / LANES;
 
   localparam logic [7:0] CH_IDLE = 8'h07;
   localparam logic [7:0] CH_SEQ = 8'h9C;
@@ -25,6 +26,15 @@ package agr_pkg;
   } gmii_word_t;
 
   localparam gmii_word_t GMII_IDLE = '{ctrl: 8'hFF, data: {LANES{CH_IDLE}}};
+
+  // lane order reversed, for big-endian fields carried across a word
+  function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
+    logic [DATA_W-1:0] swapped;
+    for (int lane = 0; lane < LANES; lane++) begin
+      swapped[DATA_W-LANE_W*(lane+1)+:LANE_W] = value[LANE_W*lane+:LANE_W];
+    end
+    return swapped;
+  endfunction
 
   // Line offset of a frame byte: frame byte index plus 4 for a start in
   // lane 4. Bits 2:0 give the lane and the upper bits the data word index,

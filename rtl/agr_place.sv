@@ -69,14 +69,6 @@ module agr_place
   localparam int PTP_LANE_HIGH = 6;
   localparam int CORR_LAST = PTP_CORR + PTP_CORR_BYTES - 1;
 
-  function automatic logic [DATA_W-1:0] swap_bytes(logic [DATA_W-1:0] value);
-    logic [DATA_W-1:0] swapped;
-    for (int index = 0; index < LANES; index++) begin
-      swapped[DATA_W-BYTE_W*(index+1)+:BYTE_W] = value[BYTE_W*index+:BYTE_W];
-    end
-    return swapped;
-  endfunction
-
   function automatic window_t span_mask(qpos_t first, qpos_t last);
     return (window_t'('1) << first) & (window_t'('1) >> (QPOS_W'(WIN_LANES - 1) - last));
   endfunction
