@@ -323,3 +323,107 @@ fcs. The findings are listed below.
      - Minor
      - The blocks are resolved to one text.
      - none (the documents have no check for merge markers)
+
+Review of the area change
+=========================
+
+The second area change clocks every register group that loads on a condition through a gated bank
+(agr_bank, a latch-based gate of agr_clock_gate and a plain flip-flop on the gated clock), moves the
+per-port event counters of agr_regs into a latch array behind agr_ram, and takes the follower settings and the
+synchronized core reset through the one held-data handshake of agr_rxcfg per receive domain. Before its RTL,
+one reviewer who had no part in the plan read the requirements, the specification and the plan, worked the
+cases below through it and recomputed its budget. Rows 9 and 11 and the cases with no fault were backed by
+small runs outside the repository. The last column names the test or run that covers each finding after the
+change lands, and the rows that stay open are in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A core reset of minimum length under ingress candidates at line rate. The counter array is cleared
+       by a sweep, and with the pending counts held at zero until the sweep ends, at least one errored
+       event that crosses in that window is lost (two at eight ports).
+     - Serious
+     - The sweep is the ordinary read, add and write-back with the read word forced to zero, so pending
+       counts collect from the first cycle after reset, and a row the sweep has not reached reads as zero.
+     - planned
+   * - 2
+     - A counter or ID read in the first cycle after core reset would wait up to 12 cycles (24 at eight
+       ports) for the sweep, although the specification gives zero wait states.
+     - Minor
+     - Removed by the fix of row 1.
+     - planned
+   * - 3
+     - One pointer over all kinds visits a counter word once every 3 × NUM_PORTS cycles, and twice as
+       rarely under back-to-back reads, so a read NUM_PORTS + 1 cycles after an event misses it, and a
+       pending count of the ring's width overflows at eight ports.
+     - Serious
+     - Pending counts are sized for the longest visit interval at the specification's event spacing, and
+       the read latency rule of the specification follows the array's visit interval.
+     - planned
+   * - 4
+     - A TF_GAIN write lands while a commit to that port is in flight, so the receive side can capture old,
+       new or mixed settings bits without a synchronizer.
+     - Serious
+     - Follower settings may not change under an in-flight commit: they are refused while BUSY or copied
+       at GO, and the specification says which values a commit carries.
+     - planned
+   * - 5
+     - A commit dropped by time-out still loads the follower when the stopped receive clock resumes and
+       captures held data that was never committed to that port.
+     - Serious
+     - The follower's copy loads only under the condition that makes the port's ingress settings valid.
+     - planned
+   * - 6
+     - After a core reset the follower registers read their reset values while the followers keep the
+       last committed ones, so the lock time no longer follows the register map.
+     - Minor
+     - The synchronized core reset also returns the follower settings to their reset values, and the
+       specification says which values are in use after every reset and after a dropped commit.
+     - planned
+   * - 7
+     - Registers with a reset value in the register map, or settings that core reset clears, are placed in
+       data banks without reset. An egress Sync after core reset is then still edited by the old action,
+       TSQ_TIME reads the word from before the reset and the time of day runs at a random rate after
+       power-up.
+     - Serious
+     - Every field with a reset value and every setting that core reset clears uses a bank with reset or a
+       reset flip-flop. Only registers that no read and no frame reaches before a qualified load are data
+       banks.
+     - planned
+   * - 8
+     - The plan cuts byte placement to even offsets. That holds for correctionField and originTimestamp
+       only, while an IPv6 trailer sits at an odd offset whenever the UDP length is odd and the FCS and
+       the ingress error character can sit in any lane.
+     - Serious
+     - The cut is limited to the correctionField and originTimestamp placement. The trailer, the FCS and
+       the error character keep all eight alignments.
+     - planned
+   * - 9
+     - A C++ harness that changes inputs and raises the clock in one evaluation makes a reset bank load a
+       cycle late in Verilator, because the gate's latch is in the clock path. With an evaluation between
+       the input change and the rising edge, as the top-level bench does, no mismatch appears.
+     - Minor
+     - Every harness changes its inputs only after evaluating the rising edge, and the verification
+       documents state the rule.
+     - planned
+   * - 10
+     - Gating removes no flip-flop. With the counter array (about −317 net) and the single crossing (about
+       −80), the default build ends near 11,200 flip-flops against the limit of 10,000.
+     - Serious
+     - A further flip-flop lever is needed, and agr_path is 1,830 flip-flops over its budget.
+     - make synth
+   * - 11
+     - A data bank saves one cell per bit, not two, because the inverter of the flip-flop's inverted output
+       stays, and a bank with reset saves none. Sections 1 to 3 leave about 69,300 cells, and the
+       multiplexer lever has no measured figure.
+     - Serious
+     - Data banks are used wherever row 7 allows, and the paths need about 1,160 cells fewer each beyond
+       gating.
+     - make synth, make synth-path
