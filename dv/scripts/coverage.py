@@ -67,7 +67,12 @@ def top_jobs(options):
     jobs = []
     for name in make_value(options, "TOP_TESTS"):
         data = options.build / "top" / f"{name}.dat"
-        env = dict(os.environ, AGR_COVERAGE_FILE=str(data.resolve()))
+        cover = options.build / "cover" / f"{name}.txt"
+        cover.parent.mkdir(parents=True, exist_ok=True)
+        if cover.exists():
+            cover.unlink()
+        env = dict(os.environ, AGR_COVERAGE_FILE=str(data.resolve()),
+                   AGR_COVER_FILE=str(cover.resolve()))
         command = options.make + ["--no-print-directory", "-s", f"top-verilator-{name}"] + variables
         jobs.append((f"top.{name}", None, command, data, env))
     return jobs, variables
@@ -132,6 +137,34 @@ def parse_info(path):
             branches = current["branches"]
             branches[key] = max(branches.get(key, 0), hits)
     return files
+
+
+def cover_points(options, names):
+    """Hits of every cover point, summed over the top-level tests."""
+    hits = {}
+    missing = []
+    for name in names:
+        path = options.build / "cover" / f"{name}.txt"
+        if not path.is_file():
+            missing.append(name)
+            continue
+        for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+            words = line.split()
+            if len(words) != 2 or not words[1].isdigit():
+                sys.exit(f"coverage: {path}:{number}: cannot read '{line}'")
+            hits[words[0]] = hits.get(words[0], 0) + int(words[1])
+    return hits, missing
+
+
+def cover_report(hits, options):
+    lines = [f"{'Cover point':44} {'Hits':>10}"]
+    lines += [f"{name:44} {hits[name]:10}" for name in sorted(hits)]
+    never = [name for name in sorted(hits) if hits[name] == 0]
+    lines.append(f"cover points: {len(hits) - len(never)} of {len(hits)} hit")
+    text = "\n".join(lines) + "\n"
+    (options.build / "cover_points.txt").write_text(text, encoding="utf-8")
+    print(text, end="")
+    return never
 
 
 def known_misses():
@@ -246,6 +279,22 @@ def main(argv):
     line_rate, branch_rate, _ = report(files, excluded, options)
     known = known_misses()
     status = 0
+
+    # cover points of the test plan, written by every top-level test
+    hits, missing = cover_points(options, make_value(options, "TOP_TESTS"))
+    if missing:
+        print("coverage: no cover point file from " + " ".join(missing))
+        status = 1
+    if not hits:
+        print("coverage: no cover points were reported")
+        status = 1
+    for name in cover_report(hits, options):
+        point = f"cover.{name}"
+        if point in known:
+            print(f"KNOWN  {point}: never hit (listed in {KNOWN_FAILURES})")
+        else:
+            print(f"FAIL   {point}: never hit")
+            status = 1
     for kind, rate in (("line", line_rate), ("branch", branch_rate)):
         if rate >= options.threshold:
             continue

@@ -554,6 +554,10 @@ void Bench::post_edge_core() {
   }
   if (was_high && !core_rst_high_) core_resets_.push_back(Span{now_fs_, ~0ull});
   if (!was_high && core_rst_high_) core_resets_.back().end = now_fs_;
+  if (was_high && !core_rst_high_ && core_cycles_ > 1 && !traffic_idle()) cover::hit("reset.core.mid_traffic");
+  if (!was_high && core_rst_high_ && core_cycles_ > 16 && apb_state_ != Apb::IDLE) {
+    cover::hit("reset.core.access_first_cycle");
+  }
   top_->i_rst_n = core_rst_high_ ? 1 : 0;
 
   for (int port = 0; port < NUM_PORTS; ++port) {
@@ -605,8 +609,14 @@ void Bench::post_edge_rx(int port) {
   put_bits(top_->i_rx_rst_n, port, 1, rx_rst_high_[port] ? 1 : 0);
   if (was_high && !rx_rst_high_[port]) rx_resets_[port].push_back(Span{now_fs_, ~0ull});
   if (!was_high && rx_rst_high_[port]) rx_resets_[port].back().end = now_fs_;
+  if (was_high && !rx_rst_high_[port] && (state.open || !state.queue.empty())) {
+    cover::hit("reset.rx.mid_traffic");
+  }
   state.cycle++;
   drive_path(state);
+  const bool start_word = ((state.current.ctrl & 0x01) && (state.current.data & 0xFF) == 0xFB) ||
+                          ((state.current.ctrl & 0x10) && ((state.current.data >> 32) & 0xFF) == 0xFB);
+  if (!was_high && rx_rst_high_[port] && state.cycle > 16 && start_word) cover::hit("reset.rx.start_first_cycle");
 }
 
 // ----------------------------------------------------------------------------
@@ -630,6 +640,7 @@ void Bench::apb_complete(uint32_t rdata, bool err) {
   apb_state_ = Apb::IDLE;
   const uint64_t cycle = phc_n_;
   const uint32_t offset = apb_addr_ & 0xFFC;
+  cover_access(offset, apb_write_, rdata, err);
 
   // a new increment or new follower settings end the steady state of the followers
   const bool time_change = offset == REG_PHC_INCR_NS || (offset >= REG_TF_GAIN && offset <= REG_TF_LOCK_COUNT);

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "agr_model.h"
+#include "cover.h"
 #include "follower_model.h"
 
 #ifndef AGR_NUM_PORTS
@@ -342,6 +343,9 @@ class Bench {
   bool ideal_follower(uint64_t time_fs, uint64_t* base, long double* fraction);
   void check_counters();
   void run_tshark();
+  void cover_segment(const PathState& path, const Segment& segment,
+                     const agr_model::PathDetail& detail);
+  void cover_access(uint32_t offset, bool write, uint32_t rdata, bool err);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vagr_top> top_;

@@ -45,6 +45,19 @@ uint16_t get16(const std::vector<uint8_t>& bytes, size_t offset) {
   return static_cast<uint16_t>((bytes[offset] << 8) | bytes[offset + 1]);
 }
 
+// EtherType 0x86DD behind up to MAX_VLAN tags
+bool ipv6_frame(const std::vector<uint8_t>& bytes) {
+  size_t offset = 12;
+  if (bytes.size() < offset + 2) return false;
+  uint16_t type = get16(bytes, offset);
+  for (int tags = 0; (type == 0x8100 || type == 0x88A8) && tags < MAX_VLAN && offset + 6 <= bytes.size();
+       ++tags) {
+    offset += 4;
+    type = get16(bytes, offset);
+  }
+  return type == 0x86DD;
+}
+
 std::string normalize(const std::string& text) {
   std::string result;
   for (char c : text) {
@@ -215,6 +228,7 @@ void Bench::check_path(PathState& state) {
         [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN);
     const auto& result = detail.result;
     record_times(state, segment, detail);
+    cover_segment(state, segment, detail);
     if (result.out.size() != segment.in.size()) {
       fail(state.name + ": model returned " + std::to_string(result.out.size()) + " words for " +
            std::to_string(segment.in.size()));
@@ -432,9 +446,14 @@ void Bench::check_path(PathState& state) {
 
       int allow = 0;
       if (error_last) allow |= 1;
+      // a control character among the FCS bytes shows in the pcap as its data byte, which can equal
+      // the byte that the delta gives
+      if (fcs_control) allow |= 1;
       if (!state.ingress && parsed.cls == 2 && parsed.origin_nonzero && op == 3) allow |= 2;
       // a cut originTimestamp cancels the insert after the checksum has taken it in
       if (!state.ingress && parsed.cls == 2 && op == 3 && (injected || in_control)) allow |= 2;
+      // a cut UDP/IPv6 trailer leaves the checksum wrong by the edits made before it
+      if (ipv6_frame(in.bytes) && (injected || in_control)) allow |= 2;
       // tagged and UDP/IPv6 case frames carry a good UDP checksum, and an edit must keep it good
       const bool checksum_kept = name.rfind("vlan_", 0) == 0 || name.rfind("udp6_", 0) == 0;
       if (checksum_kept && !injected && !in_control) allow |= 4;
@@ -651,6 +670,7 @@ int Bench::finish() {
   check_counters();
   for (const auto& check : final_checks) check();
   run_tshark();
+  if (!cover::write_report()) fail("cover points: the file named by AGR_COVER_FILE cannot be written");
   if (failures_.empty()) {
     std::printf("TEST PASSED %s\n", test_name.c_str());
     return 0;
