@@ -354,7 +354,9 @@ leaves. In detail:
 * A control character inside a field that would be written or in the four bytes after it, or a frame that ends
   before the last byte of that field plus four bytes, cancels that field and every later edit of the frame.
   Those four bytes must have entered as data so that the field can never overlap the FCS. Edits already made
-  stay, and the FCS update covers them, so the FCS status of the frame is preserved.
+  stay, and the FCS update covers them, so the FCS status of the frame is preserved. On UDP/IPv6 the trailer is
+  written last, so a control character that cancels it leaves the UDP checksum wrong by the edits made before
+  it. Such a frame already carries a control character.
 * On UDP/IPv4 with a non-zero received checksum, the checksum edit reads the old flagField and
   correctionField, so a control character in either of them or in the four bytes after correctionField, or a
   frame that ends before correctionField plus four bytes, cancels every edit of the frame, whatever the action

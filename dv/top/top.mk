@@ -19,7 +19,7 @@ TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_r
 TOP_TSQ8_TESTS  := tsq_depth8
 TOP_TSQ64_TESTS := tsq_depth64
 
-TOP_TESTS := apb_basic egress_l2_add egress_l2_insert egress_udp4_add \
+TOP_TESTS := apb_basic ingress_udp_checksums udp6_trailer_chars reset_rx_starts egress_l2_add egress_l2_insert egress_udp4_add \
              egress_udp4_insert egress_udp4_origin ipv4_options udp_checksums \
              bad_fcs non_ptp general_messages runts displaced control_chars start_lanes \
              line_rate ingress_actions second_rollover phc_step reset_core \

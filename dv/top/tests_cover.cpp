@@ -1,0 +1,206 @@
+// ============================================================================
+// tests_cover.cpp: tests for cover points the other tests leave open
+// ============================================================================
+#include <zlib.h>
+
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+using namespace bench;
+
+namespace {
+
+constexpr int PASS = 0, ADD = 2;
+
+// ----------------------------------------------------------------------------
+// Common steps
+// ----------------------------------------------------------------------------
+std::vector<Frame> frames_of(const char* set) { return load_frames(set); }
+
+Settings uniform(uint32_t latency, int32_t asym, int op, bool with_asym) {
+  Settings settings;
+  settings.latency = latency;
+  settings.asym = asym;
+  for (auto& action : settings.actions) {
+    action.op = op;
+    action.asym = with_asym;
+  }
+  return settings;
+}
+
+void commit_every_port(Bench& b, const Settings& tx, const Settings& rx) {
+  for (int port = 0; port < NUM_PORTS; ++port) b.commit(port, tx, rx);
+}
+
+uint16_t get16(const std::vector<uint8_t>& bytes, size_t offset) {
+  return static_cast<uint16_t>((bytes[offset] << 8) | bytes[offset + 1]);
+}
+
+void refresh_fcs(std::vector<uint8_t>& bytes) {
+  const size_t body = bytes.size() - 4;
+  const uint32_t crc = static_cast<uint32_t>(crc32(0L, bytes.data(), static_cast<uInt>(body)));
+  for (int k = 0; k < 4; ++k) bytes[body + k] = static_cast<uint8_t>(crc >> (8 * k));
+}
+
+// frame byte of the UDP/IPv6 trailer, or -1 when the frame has none
+long udp6_trailer(const std::vector<uint8_t>& bytes) {
+  size_t offset = 12;
+  uint16_t type = get16(bytes, offset);
+  for (int tags = 0; (type == 0x8100 || type == 0x88A8) && tags < MAX_VLAN; ++tags) {
+    offset += 4;
+    type = get16(bytes, offset);
+  }
+  offset += 2;
+  if (type != 0x86DD || bytes.size() < offset + 40) return -1;
+  uint8_t next = bytes[offset + 6];
+  size_t header = offset + 40;
+  for (uint8_t extension : {uint8_t{0}, uint8_t{60}}) {
+    if (next == extension && bytes.size() >= header + 8) {
+      next = bytes[header];
+      header += 8 * (bytes[header + 1] + 1);
+    }
+  }
+  if (next != 17 || bytes.size() < header + 8 + 4) return -1;
+  const size_t udp_length = get16(bytes, header + 4);
+  const size_t message_length = get16(bytes, header + 8 + 2);
+  if (udp_length < message_length + 10) return -1;
+  return static_cast<long>(header + udp_length - 2);
+}
+
+// ----------------------------------------------------------------------------
+// Ingress UDP/IPv4 checksums
+// ----------------------------------------------------------------------------
+// Ingress pass with ASYM writes correctionField + A, which needs no time, so the
+// padding word can be chosen for an updated checksum that computes to zero.
+void test_ingress_udp_checksums(Bench& b) {
+  constexpr int32_t ASYM = 0x12345;
+  b.run_core(24);
+  b.expect_read(REG_ID, ID_VALUE, "ID after reset");
+  commit_every_port(b, uniform(0x100, ASYM, PASS, false), uniform(0x200, ASYM, PASS, true));
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    for (int round = 0; round < 3; ++round) {
+      for (const Frame& frame : frames_of("udp_checksums")) {
+        Send send;
+        send.frame = frame;
+        if (frame.name == "udp4_csum_pad_sync") {
+          std::vector<uint8_t>& bytes = send.frame.bytes;
+          const Parsed parsed = parse_frame(bytes);
+          uint64_t old_corr = 0;
+          for (int k = 0; k < 8; ++k) old_corr = (old_corr << 8) | bytes[parsed.ptp_off + 8 + k];
+          const uint64_t new_corr = old_corr + static_cast<uint64_t>(static_cast<int64_t>(ASYM));
+
+          // padding word that makes the updated sum all ones
+          const size_t pad = bytes.size() - 4 - 2;
+          std::vector<uint8_t> edited(bytes.begin(), bytes.end() - 4);
+          for (int k = 0; k < 8; ++k) {
+            edited[parsed.ptp_off + 8 + k] = static_cast<uint8_t>(new_corr >> (56 - 8 * k));
+          }
+          edited[pad] = edited[pad + 1] = 0;
+          const uint16_t sum = static_cast<uint16_t>(~udp4_checksum(edited));
+          const uint16_t word = static_cast<uint16_t>(0xFFFF - sum);
+          bytes[pad] = static_cast<uint8_t>(word >> 8);
+          bytes[pad + 1] = static_cast<uint8_t>(word);
+
+          // valid received checksum and FCS
+          std::vector<uint8_t> body(bytes.begin(), bytes.end() - 4);
+          uint16_t checksum = udp4_checksum(body);
+          if (checksum == 0) checksum = 0xFFFF;
+          bytes[parsed.csum_off] = static_cast<uint8_t>(checksum >> 8);
+          bytes[parsed.csum_off + 1] = static_cast<uint8_t>(checksum);
+          refresh_fcs(bytes);
+          send.frame.name = "udp4_csum_target_sync";
+        }
+        b.send(true, port, send);
+      }
+    }
+  }
+  b.quiesce();
+  b.read_counters();
+  // frame cover points are counted by the path checks
+  b.final_checks.push_back([&b] {
+    if (cover::count("checksum.ingress.sent_ffff") == 0) {
+      b.fail("no ingress UDP/IPv4 candidate left with a checksum of 0xFFFF");
+    }
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Control characters in the UDP/IPv6 trailer
+// ----------------------------------------------------------------------------
+void test_udp6_trailer_chars(Bench& b) {
+  b.run_core(24);
+  b.expect_read(REG_ID, ID_VALUE, "ID after reset");
+  commit_every_port(b, uniform(0x300, -0x77, ADD, false), uniform(0x200, -0x77, PASS, true));
+  int placed = 0;
+  for (const Frame& frame : frames_of("udp6_events")) {
+    const long trailer = udp6_trailer(frame.bytes);
+    if (trailer < 0) continue;
+    const long end = static_cast<long>(frame.bytes.size());
+    const struct {
+      long offset;
+      uint8_t character;
+    } cases[] = {{trailer, 0xFE}, {trailer + 1, 0xFE}, {trailer, 0xFD}, {trailer + 2, 0xFE}, {end - 1, 0xFE}};
+    for (const auto& place : cases) {
+      if (place.offset >= end) continue;
+      for (int ingress = 0; ingress < 2; ++ingress) {
+        Send send;
+        send.frame = frame;
+        send.inject_offset = static_cast<int>(place.offset);
+        send.inject_char = place.character;
+        b.send(ingress != 0, placed % NUM_PORTS, send);
+      }
+      placed++;
+    }
+  }
+  if (placed == 0) b.fail("no UDP/IPv6 frame with a trailer in the frame set");
+  b.quiesce();
+  b.read_counters();
+  b.final_checks.push_back([&b] {
+    if (cover::count("control.egress.trailer") == 0 || cover::count("control.ingress.trailer") == 0) {
+      b.fail("no control character inside a UDP/IPv6 trailer in both directions");
+    }
+  });
+}
+
+// ----------------------------------------------------------------------------
+// Receive resets at random points of line-rate traffic
+// ----------------------------------------------------------------------------
+void test_reset_rx_starts(Bench& b) {
+  constexpr int RESETS = 48;
+  b.run_core(24);
+  b.expect_read(REG_ID, ID_VALUE, "ID after reset");
+  commit_every_port(b, uniform(0x100, 0x10, PASS, false), uniform(0x200, 0x10, PASS, true));
+  const auto frames = frames_of("line_rate");
+  const int port = NUM_PORTS - 1;
+  for (int round = 0; round < 40 * RESETS; ++round) {
+    Send send;
+    send.frame = frames[round % frames.size()];
+    b.send(true, port, send);
+  }
+  for (int reset = 0; reset < RESETS; ++reset) {
+    b.run_core(20 + b.rng() % 23);
+    // frames near a reset may count or not, as the counter rules allow
+    const uint64_t begin = b.now();
+    b.rx_reset(port, 5 + static_cast<int>(b.rng() % 3));
+    b.run_until([&] { return b.rx_reset_left(port) == 0 && !b.rx_in_reset(port); }, 100);
+    b.mark_fuzzy(begin > 200000 ? begin - 200000 : 0, b.now() + 200000);
+  }
+  b.quiesce();
+  b.read_counters();
+  b.final_checks.push_back([&b] {
+    if (cover::count("reset.rx.start_first_cycle") == 0) {
+      b.fail("no start word in the first receive cycle after any of the receive resets");
+    }
+  });
+}
+
+const RegisterTest tests[] = {
+    {"ingress_udp_checksums", test_ingress_udp_checksums},
+    {"udp6_trailer_chars", test_udp6_trailer_chars},
+    {"reset_rx_starts", test_reset_rx_starts},
+};
+
+}  // namespace
