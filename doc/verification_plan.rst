@@ -1,0 +1,145 @@
+.. ============================================================================
+.. verification_plan.rst: features, tests and cover points
+.. ============================================================================
+
+#######################
+Verification Plan
+#######################
+
+.. sectnum::
+
+Method
+======
+
+Every feature of the interface specification is checked at the top level by the C++ harness in dv/top. The
+harness drives agr_top with independent core and receive clocks at their ppm offsets, sends frames built by
+scapy through MAC and PCS models, and compares every output word with the transaction-level model in
+dv/top/model, which was written from the specification alone. Every frame's FCS is checked with zlib's CRC-32,
+and the output pcaps are decoded by tshark with UDP checksum and FCS validation on. Every word must leave
+exactly six cycles after it entered. The hardest units have testbenches of their own in dv/unit, and make
+formal proves the path's stream invariants and the queue's conservation and order.
+
+A harness changes the inputs of the design only after it has evaluated the rising clock edge that precedes
+them. The clock gates of agr_bank hold a latch in the clock path, so a harness that changes inputs and raises
+the clock in one evaluation can make a gated bank load a cycle late in Verilator.
+
+Cover points are counted by the harness in every top-level test that make coverage runs. make coverage prints
+each point with its number of hits and fails on a point that no test hit, unless that point is listed in
+dv/known_failures.txt as cover.NAME with a reason. Line and branch coverage of rtl/ is measured in the same
+run and must reach 90% each.
+
+Features and tests
+==================
+
+The table below lists each feature with the tests that check it and the cover points that show it was
+exercised. Top-level tests are named as in make test, and unit testbenches by their folder in dv/unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Start lane and fixed latency
+     - start_lanes, line_rate, time_start_lanes, every top-level test (latency is checked on every word),
+       formal path_ctrl
+     - lane.DIR.0, lane.DIR.4
+   * - Frame layouts
+     - egress_l2_add, egress_udp4_add, ipv4_options, egress_udp6_add, egress_vlan_add, ingress_tagged,
+       vlan0_tags, random_1 to random_3, tb_agr_parse
+     - layout.DIR.LAYOUT, vlan.DIR.0 to vlan.DIR.2
+   * - Actions by message type and direction
+     - egress_l2_add, egress_l2_insert, egress_udp4_insert, egress_udp6_insert, ingress_actions,
+       general_messages, time_actions, random_1 to random_3
+     - action.DIR.typeT.OP, action.DIR.queue, action.DIR.asym
+   * - Counting
+     - tsq_counters, runts, displaced, ingress_actions, tb_agr_regs
+     - count.DIR.edited, count.DIR.skipped, count.DIR.errored
+   * - correctionField split across two words
+     - start_lanes, time_start_lanes, tb_agr_path
+     - split.DIR.correction
+   * - Control character inside a field
+     - control_chars, time_control_chars, udp6_trailer_chars, tb_agr_path, formal path_fields
+     - control.DIR.flags, control.DIR.correction, control.DIR.origin, control.DIR.trailer, control.DIR.fcs
+   * - UDP/IPv4 checksum
+     - udp_checksums, ingress_udp_checksums, egress_udp4_add, egress_udp4_origin, tb_agr_csum
+     - checksum.DIR.zero_kept, checksum.DIR.sent_ffff
+   * - UDP/IPv6 trailer
+     - egress_udp6_add, egress_udp6_insert, tsq_udp6_skipped, udp6_trailer_chars, tb_agr_path
+     - udp6.DIR.no_trailer, udp6.DIR.odd_trailer
+   * - FCS update
+     - bad_fcs, every top-level test (zlib and tshark), tb_agr_fcs
+     - (every edited frame)
+   * - Ingress time and residence
+     - time_accuracy_a, time_accuracy_b, time_accuracy_wander, time_residence, time_ingress,
+       time_unlocked, time_clock_stop, tb_agr_tfollow
+     - action.ingress.typeT.subtract
+   * - Time-of-day clock
+     - apb_basic, phc_step, second_rollover, time_of_day, tb_agr_phc
+     - irq.step_done
+   * - Two-step queue
+     - tsq_egress_line_rate, tsq_line_rate, tsq_pop_race, tsq_depth8, tsq_depth64, tb_agr_tsq, formal tsq
+     - queue.full, irq.tsq_push, irq.tsq_drop
+   * - Event unit
+     - event_pps, event_strobe, event_capture, event_irq
+     - irq.pps, irq.strobe_disarm, irq.event
+   * - Interrupts
+     - tsq_irq, event_irq, irq_lock_lost, egress_udp4_origin, reset_rx0
+     - irq.CAUSE for each of the nine causes
+   * - Resets of one domain in mid-traffic, and an access in the first cycle after each
+     - reset_core, reset_rx0 to reset_rx3, reset_rx_starts, tsq_reset_core, tsq_reset_rx0 to
+       tsq_reset_rx3, time_rx_reset, time_core_reset
+     - reset.core.mid_traffic, reset.core.access_first_cycle, reset.rx.mid_traffic,
+       reset.rx.start_first_cycle
+   * - Clock-gated banks
+     - tb_agr_bank, and the assertions of agr_bank in every simulation
+     - (every simulation)
+
+Cover points
+============
+
+The cover points are declared in dv/top/cover.cpp and are listed below. DIR is egress or ingress, so each
+frame point exists once per direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Hit when
+   * - lane.DIR.0, lane.DIR.4
+     - A frame of a recognized layout starts in lane 0 or lane 4
+   * - layout.DIR.LAYOUT
+     - A frame of that layout is a candidate: l2, udp4, udp4_options (IHL above 5), udp6, udp6_hop,
+       udp6_dest, udp6_hop_dest
+   * - vlan.DIR.N
+     - A candidate carries N VLAN tags
+   * - action.DIR.typeT.OP
+     - A candidate of messageType T meets operation OP (pass, subtract, add, insert) at its sample point
+   * - action.DIR.queue, action.DIR.asym
+     - A candidate's action has QUEUE or ASYM set
+   * - count.DIR.KIND
+     - The model counts a candidate as edited, skipped or errored
+   * - split.DIR.correction
+     - A written correctionField starts at a line offset that is not a multiple of eight
+   * - control.DIR.FIELD
+     - A control character is placed inside flagField, correctionField, originTimestamp, the IPv6 trailer
+       or the FCS of a candidate
+   * - checksum.DIR.zero_kept
+     - A UDP/IPv4 candidate with a received checksum of zero has its correctionField written and leaves
+       with zero
+   * - checksum.DIR.sent_ffff
+     - An edited UDP/IPv4 candidate leaves with a checksum of 0xFFFF
+   * - udp6.DIR.no_trailer, udp6.DIR.odd_trailer
+     - A UDP/IPv6 candidate has no trailer, or its trailer starts at an odd offset from the UDP header
+   * - queue.full
+     - TSQ_DROPS reads non-zero
+   * - irq.CAUSE
+     - IRQ_STATUS reads with that cause set
+   * - reset.core.mid_traffic, reset.rx.mid_traffic
+     - A reset of that domain is asserted while frames are queued or in flight
+   * - reset.core.access_first_cycle
+     - An APB access is under way in the first cycle after the core reset ends
+   * - reset.rx.start_first_cycle
+     - A start word is driven on i_rx_pcs in the first receive cycle after the receive reset ends
