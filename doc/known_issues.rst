@@ -86,9 +86,11 @@ figures are in the README.
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
        count. A larger TF_LOCK_BOUND is needed with slower gains.
    * - Follower settings written while locked
-     - The take-up of a TF_GAIN, TF_LOCK_BOUND or TF_LOCK_COUNT write at a running follower is tested only
-       by a simulation outside make test. The slice crossing of those settings has a multiplexer in front
-       of its synchronizer, safe only because a copy is used after a full clean sweep.
+     - top.time_follower_settings writes TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT at running followers and
+       expects each write to take effect at a port only with its next commit. It fails on the current
+       design, in which a write reaches every follower through the slice crossing without a commit
+       (failing tests below). The slice crossing has a multiplexer in front of its synchronizer, safe only
+       because a copy is used after a full clean sweep.
    * - Cover points of a test plan (make coverage)
      - make coverage measures 98.1% of lines and 98.2% of branches of rtl/ (Verilator's line coverage,
        which counts blocks and branch arms) with no exclusion, against 90%. The project has no written
@@ -117,10 +119,43 @@ figures are in the README.
      - The trailer and the FCS are written correctly, but the word index saturates at 255, so the trailer
        check runs again on the FCS word and fails on the idles after the terminate. The frame is counted
        errored instead of edited and offers no queue entry. Found by the review of the path redesign and
-       not fixed. No test in make test covers it.
+       not fixed. top.tsq_udp6_long shows it (failing tests below).
    * - tb_agr_path fails at seeds 21, 22, 32 and 51
      - Those seeds put an error character on domainNumber, which cuts no field. The testbench's reference
        expects the domain byte from before the error, and the path reports 0xFE from the line. The
        specification does not say which is right. make test runs seed 1 only.
    * - The event unit's rules assume an increment from 1 ns to 4 ns
-     - Below about 0.33 ns a capture could read 10^9 ns. The increment register allows smaller values.
+     - Below about 0.33 ns a capture could read 10^9 ns. The increment register allows smaller values, and
+       top.event_increment_zero, which expects a write with NS = 0 to be refused, fails (failing tests
+       below).
+
+Failing tests
+=============
+
+The top-level tests below check rules of the specification that the design does not meet yet. Each is
+listed in dv/known_failures.txt, so the regression reports it without failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - top.tsq_udp6_long
+     - UDP/IPv6 frames of 2,040 to 2,060 bytes and one of 65,601 bytes with the trailer in front of the
+       FCS, at lane-0 and lane-4 starts in both directions. The five frames of each pass whose trailer
+       starts at line offsets 2042 to 2046 leave correctly edited but are counted errored and offer no
+       queue entry, where the rules give edited with an entry.
+   * - top.time_stale_stop
+     - A frame started in receive cycle 0, 1 or 2 after the port's clock resumes from a 10 µs stop is
+       edited with a time about 10 µs late, because the follower still reports lock. The rules make its
+       time invalid, as the follower loses lock within six cycles of the sample.
+   * - top.time_stale_core
+     - A frame started in receive cycle 0 or 1 after the core reset is asserted is edited with the time
+       of the counter before the reset. The rules make its time invalid.
+   * - top.time_follower_settings
+     - A TF_LOCK_BOUND write of 0x100 takes the lock of every port before any commit, where the rules
+       apply it to a port only with its next commit.
+   * - top.event_increment_zero
+     - A PHC_INCR_NS write with NS = 0 is accepted without PSLVERR and sets an increment below 1 ns, on
+       which the event unit's capture assertion stops the simulation.

@@ -28,9 +28,9 @@ constexpr int PASS = 0, SUB = 1, ADD = 2, INSERT = 3;
 // rounding to the nanosecond and the 2^-8 ns truncation of the intake subtraction.
 constexpr double INGRESS_TOLERANCE_NS = 2.56 + 0.5 + 0.01;
 
-// event capture against the harness's own edge time: I/2 + 0.5 ns + 1/128 ns at the reset increment
-// without a slew, as the specification bounds it
-constexpr double EVENT_TOLERANCE_NS = 1.28 + 0.5 + 1.0 / 128;
+// event capture against the harness's own edge time: I/2 + 0.5 ns + 1/128 ns without a slew, as the
+// specification bounds it
+constexpr double EVENT_MARGIN_NS = 0.5 + 1.0 / 128;
 
 // core cycles after a frame's last word, or after an event edge, in which its entry may be taken in
 constexpr size_t INTAKE_CYCLES = 48;
@@ -64,6 +64,7 @@ struct Expected {
   uint32_t word = 0;        // egress: exact time word
   agr_model::Sample sample; // ingress
   Units event_time = 0;     // event: true time of the edge
+  double tolerance = 0;     // event: bound of the capture error in ns
   size_t first = 0;         // sample or capture cycle
   size_t last = 0;          // latest intake cycle
   uint64_t intake_ps = 0;   // time of the latest intake edge
@@ -267,6 +268,7 @@ void QueueState::event_entries(std::vector<Expected>* out) {
     const Timeline line = timeline(x.epoch);
     if (a + 2 >= line.cycles()) continue;
     x.word = line.capture_word(a);
+    x.tolerance = static_cast<double>(line.incr8(a + 1)) / 512.0 + EVENT_MARGIN_NS;
     x.event_time = line.tod_at(edge.ps);
     x.first = a + 1;
     x.last = a + 2 + INTAKE_CYCLES;
@@ -318,7 +320,7 @@ bool QueueState::fits(const Expected& x, const Pop& pop, std::string* why) const
   // event entries: the rule's time exactly, and within the bound of the true edge time
   if (x.kind == 2) {
     const double error = agr_model::time_word_error(pop.time, x.event_time);
-    if (pop.time != x.word || std::fabs(error) > EVENT_TOLERANCE_NS) {
+    if (pop.time != x.word || std::fabs(error) > x.tolerance) {
       char text[120];
       std::snprintf(text, sizeof(text), "time (rule gives 0x%08x, %.3f ns from the edge)", x.word, error);
       *why = text;
@@ -368,6 +370,10 @@ void QueueState::check() {
   std::vector<bool> found(expected_list.size(), false);
   size_t reported = 0;
   for (const Pop& pop : pops) {
+    if ((pop.time & 0x3FFFFFFF) >= 1000000000) {
+      b.fail("queue entry popped at " + std::to_string(pop.ps) + " ps with tag " + std::to_string(pop.tag) +
+             " reads " + std::to_string(pop.time & 0x3FFFFFFF) + " ns, not below 10^9");
+    }
     const TsqTag tag = agr_model::unpack_tag(pop.tag);
     const int kind = tag.kind ? 2 : (tag.ingress ? 1 : 0);
     const auto key = std::make_tuple(pop.epoch, kind, tag.port);
@@ -1381,6 +1387,320 @@ void test_irq_lock_lost(Bench& b) {
 }
 
 // ----------------------------------------------------------------------------
+// UDP/IPv6 trailers at the end of long frames
+// ----------------------------------------------------------------------------
+constexpr long LINE_OFFSET_MAX = 2047;
+
+struct Counts {
+  uint32_t edited = 0, skipped = 0, errored = 0;
+};
+
+Counts read_port_counts(Bench& b, int port) {
+  Counts counts;
+  counts.edited = b.read(counter_reg(port, 0));
+  counts.skipped = b.read(counter_reg(port, 1));
+  counts.errored = b.read(counter_reg(port, 2));
+  return counts;
+}
+
+void expect_counts(Bench& b, int port, const Counts& before, const Counts& want, const std::string& what) {
+  const Counts after = read_port_counts(b, port);
+  const uint32_t edited = after.edited - before.edited;
+  const uint32_t skipped = after.skipped - before.skipped;
+  const uint32_t errored = after.errored - before.errored;
+  if (edited != want.edited || skipped != want.skipped || errored != want.errored) {
+    char text[300];
+    std::snprintf(text, sizeof(text), "%s: port %d counted %u edited, %u skipped, %u errored; the rules give %u, %u, %u",
+                  what.c_str(), port, edited, skipped, errored, want.edited, want.skipped, want.errored);
+    b.fail(text);
+  }
+}
+
+// The trailer is the two bytes before the FCS. It is written when both lie at or below line offset 2047.
+bool trailer_in_reach(const Frame& frame, bool lane4) {
+  const long last = static_cast<long>(frame.bytes.size()) - 5 + (lane4 ? 4 : 0);
+  return last <= LINE_OFFSET_MAX;
+}
+
+void test_tsq_udp6_long(Bench& b) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x1234, {ADD, INSERT, ADD, INSERT}, 0xF, 0b0100, 0x321),
+             actions(0x2345, {SUB, ADD, SUB, ADD}, 0xF, 0b0001, -0x123));
+  if (!wait_locked(b)) return;
+  const auto frames = load_frames("udp6_long");
+
+  // every port at once, software popping while the frames stream
+  for (bool ingress : {false, true}) {
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      std::vector<Counts> before, want(NUM_PORTS);
+      for (int port = 0; port < NUM_PORTS; ++port) {
+        before.push_back(read_port_counts(b, port));
+        for (const Frame& frame : frames) {
+          Send send;
+          send.frame = frame;
+          send.lane4 = lane4;
+          b.send(ingress, port, send);
+          (trailer_in_reach(frame, lane4 != 0) ? want[port].edited : want[port].skipped)++;
+        }
+      }
+      size_t popped = 0;
+      while (!b.traffic_idle()) {
+        popped += q.pop() ? 1 : 0;
+        b.run_core(20);
+      }
+      b.quiesce(200);
+      popped += q.drain();
+      char what[80];
+      std::snprintf(what, sizeof(what), "%s, lane-%d starts", ingress ? "ingress" : "egress", lane4 ? 4 : 0);
+      if (popped != frames.size() * NUM_PORTS) {
+        b.fail(std::string(what) + ": " + std::to_string(popped) + " queue entries for " +
+               std::to_string(frames.size() * NUM_PORTS) + " frames, each edited or skipped with QUEUE set");
+      }
+      for (int port = 0; port < NUM_PORTS; ++port) expect_counts(b, port, before[port], want[port], what);
+    }
+  }
+  b.read_counters();
+  expect_drops(b, q, 0, "long UDP/IPv6 frames");
+}
+
+// ----------------------------------------------------------------------------
+// Control characters on the bytes of the queue tag
+// ----------------------------------------------------------------------------
+// The tag takes the data bits of domainNumber and sequenceId whatever their control bits. flagField
+// is written by insert and read by the UDP/IPv4 checksum edit, so a control character there cuts as
+// any field does, and one on messageType makes the frame no candidate.
+constexpr int TAG_OFFSETS[] = {0, 4, 6, 7, 30, 31};
+constexpr uint8_t TAG_CHARS[] = {0xFE, 0x07};
+
+enum class Outcome { NONE, EDITED, ERRORED };
+
+// PTP header offset; the UDP/IPv6 frames used here carry no tag and no extension header
+size_t header_offset(const Frame& frame, const Parsed& parsed) {
+  const bool ipv6 = frame.bytes[12] == 0x86 && frame.bytes[13] == 0xDD;
+  return ipv6 ? 14 + 40 + 8 : parsed.ptp_off;
+}
+
+Outcome tag_outcome(const Parsed& parsed, bool csum_nonzero, bool ingress, int op, int offset) {
+  if (offset == 0) return Outcome::NONE;
+  if (offset != 6 && offset != 7) return Outcome::EDITED;
+  if (!ingress && op == INSERT) return Outcome::ERRORED;
+  if (parsed.cls == 2 && csum_nonzero) return Outcome::ERRORED;
+  return Outcome::EDITED;
+}
+
+void test_tsq_tag_control(Bench& b) {
+  Queue q(b);
+  boot(b);
+  const Settings tx = actions(0x1000, {ADD, INSERT, ADD, INSERT}, 0xF, 0b0100, 0x77);
+  const Settings rx = actions(0x2000, {SUB, ADD, SUB, ADD}, 0xF);
+  commit_all(b, tx, rx);
+  if (!wait_locked(b)) return;
+
+  // L2 frames of every type, UDP/IPv4 with and without a checksum, UDP/IPv6 with a trailer
+  std::vector<Frame> frames;
+  const auto tsq = load_frames("tsq_events");
+  frames.insert(frames.end(), tsq.begin(), tsq.begin() + 4);
+  for (const Frame& frame : load_frames("udp_checksums")) {
+    if (frame.name.find("_pad_") == std::string::npos) frames.push_back(frame);
+  }
+  for (const Frame& frame : load_frames("udp6_events")) {
+    if (frame.name == "udp6_x2_sync" || frame.name == "udp6_x3_pdelay_resp") frames.push_back(frame);
+  }
+
+  size_t cases = 0;
+  for (bool ingress : {false, true}) {
+    for (int port = 0; port < NUM_PORTS; ++port) {
+      const Settings& settings = ingress ? rx : tx;
+      for (uint8_t character : TAG_CHARS) {
+        for (int offset : TAG_OFFSETS) {
+          char what[120];
+          std::snprintf(what, sizeof(what), "%s%d, control 0x%02x at H+%d", ingress ? "rx" : "tx", port, character,
+                        offset);
+          const Counts before = read_port_counts(b, port);
+          Counts want;
+          std::vector<uint32_t> tags;
+          for (size_t k = 0; k < frames.size(); ++k) {
+            const Frame& frame = frames[k];
+            const Parsed parsed = parse_frame(frame.bytes);
+            const size_t header = header_offset(frame, parsed);
+            if ((frame.bytes[header + 1] & 0xF) != 2) {
+              b.fail("frame '" + frame.name + "': no PTP header at byte " + std::to_string(header) + " (testbench)");
+            }
+            Send send;
+            send.frame = frame;
+            send.lane4 = static_cast<int>((k + offset) & 1);
+            send.inject_offset = static_cast<int>(header) + offset;
+            send.inject_char = character;
+            b.send(ingress, port, send);
+
+            const int type = frame.bytes[header] & 0xF;
+            const bool csum_nonzero =
+                parsed.cls == 2 && (frame.bytes[parsed.csum_off] | frame.bytes[parsed.csum_off + 1]) != 0;
+            const Outcome outcome = tag_outcome(parsed, csum_nonzero, ingress, settings.actions[type].op, offset);
+            if (outcome == Outcome::EDITED) want.edited++;
+            if (outcome == Outcome::ERRORED) want.errored++;
+            if (outcome != Outcome::EDITED) continue;
+
+            // expected tag: the sent data bytes, with the control character's data in its place
+            std::vector<uint8_t> sent = frame.bytes;
+            sent[header + offset] = character;
+            TsqTag tag;
+            tag.port = port;
+            tag.ingress = ingress;
+            tag.msg_type = type & 3;
+            tag.domain = sent[header + 4];
+            tag.seq_id = (sent[header + 30] << 8) | sent[header + 31];
+            tags.push_back(agr_model::pack_tag(tag));
+          }
+          b.quiesce(200);
+
+          // entries in sending order, the STEP bit aside
+          std::vector<uint32_t> popped;
+          Pop entry{};
+          while (popped.size() < 64 && q.pop(&entry)) popped.push_back(entry.tag & 0x7FFFFFFF);
+          q.drain();
+          if (popped != tags) {
+            std::string text = std::string(what) + ": queue tags";
+            for (uint32_t tag : popped) text += " " + Queue::hex(tag);
+            text += ", the rules give";
+            for (uint32_t tag : tags) text += " " + Queue::hex(tag);
+            b.fail(text);
+          }
+          expect_counts(b, port, before, want, what);
+          cases++;
+        }
+      }
+    }
+  }
+  b.read_counters();
+  std::printf("tag control characters: %zu cases of %zu frames\n", cases, frames.size());
+}
+
+// ----------------------------------------------------------------------------
+// Increment bounds
+// ----------------------------------------------------------------------------
+// CAPTURE and the shadow reads, which the bench checks against the time-of-day model
+void capture_time(Bench& b) {
+  b.expect_write(REG_PHC_CMD, PHC_CAPTURE, true, "PHC_CMD capture");
+  for (uint32_t reg : {REG_PHC_SEC_HI, REG_PHC_SEC_LO, REG_PHC_NSEC, REG_PHC_RES_HI, REG_PHC_RES_LO}) b.read(reg);
+}
+
+// Event edges around the next whole second: input 0 captured rising and input 1 falling, each input
+// changing every 5.4 ns, the burst centred on the second and shifted by phase.
+void events_across_second(Bench& b, Queue& q, uint64_t seconds, double incr_ns, int phase) {
+  load_time(b, seconds, 1000000000 - static_cast<uint32_t>(150 * incr_ns));
+  const Tod now = b.epochs().back().tod.back();
+  const double cycles = (1e9 - now.nsec - now.frac / 4294967296.0) / incr_ns;
+  const uint64_t boundary = b.now() + static_cast<uint64_t>(cycles * CORE_PERIOD_FS / 1000);
+  uint64_t at = boundary - 65000 + 640 * static_cast<uint64_t>(phase);
+  for (int k = 0; k < 24; ++k) {
+    q.event_at(at, 0, (k & 1) == 0);
+    q.event_at(at + 2700, 1, (k & 1) != 0);
+    at += 5400;
+  }
+  b.run_until([&] { return b.now() > at + 20000; }, 100000);
+  q.drain();
+}
+
+// 1PPS and its edge bound in cycles from to end of the one core epoch of the test
+void check_pps_run(Bench& b, Queue& q, size_t epoch, size_t from, size_t end, uint32_t width) {
+  auto state = q.state;
+  b.final_checks.push_back([&b, state, epoch, from, end, width] {
+    const Timeline line = state->timeline(epoch);
+    const auto expected = line.pps_cycles(from, state->step_epoch[epoch]);
+    check_pulses(b, state->pps, epoch, from, end, expected, width, "o_pps", true);
+    const Units second8 = static_cast<Units>(1000000000) << 8;
+    for (size_t cycle : expected) {
+      const Units target = (line.t8(cycle) + second8 / 2) / second8 * second8;
+      check_edge_error(b, line, cycle, target, "o_pps");
+    }
+    size_t events = 0;
+    for (const Pop& pop : state->pops) events += (pop.tag >> 30) & 1;
+    std::printf("event entries popped: %zu\n", events);
+    if (events == 0) b.fail("no event entry popped");
+  });
+}
+
+// A PHC_INCR_NS write with NS = 0 is refused and the increment stays at the reset value
+void test_event_increment_zero(Bench& b) {
+  Queue q(b);
+  boot(b);
+  commit_all(b, actions(0x1000, {ADD, INSERT, ADD, INSERT}, 0xF), actions(0, {PASS, PASS, PASS, PASS}, 0));
+  const auto frames = load_frames("tsq_events");
+  const size_t epoch = b.epochs().size() - 1;
+  b.expect_write(REG_PPS_WIDTH, 3, true, "PPS_WIDTH");
+  q.event_ctrl(0xB);
+  const size_t from = b.phc_cycle() + 2;
+
+  b.expect_write(REG_PHC_INCR_FRAC, 0x12345678, true, "PHC_INCR_FRAC");
+  b.expect_write(REG_PHC_INCR_NS, 0, false, "PHC_INCR_NS with NS = 0");
+  b.expect_write(REG_PHC_INCR_NS, 4, false, "PHC_INCR_NS of 4, NS = 0");
+  b.expect_read(REG_PHC_INCR_NS, 2, "PHC_INCR_NS after refused writes");
+  b.expect_read(REG_PHC_INCR_FRAC, 0x12345678, "PHC_INCR_FRAC, staged");
+  capture_time(b);
+  b.run_core(1000);
+  capture_time(b);
+  for (int port = 0; port < NUM_PORTS; ++port) send_frames(b, false, port, frames, 4, port);
+  b.quiesce(200);
+  q.drain();
+  events_across_second(b, q, 10, 2.56, 0);
+  capture_time(b);
+  expect_drops(b, q, 0, "refused increment");
+  check_pps_run(b, q, epoch, from, b.phc_cycle(), 3);
+}
+
+// the time outputs at both ends of the accepted increment, 1 ns and 4 ns less 2^-32 ns
+void test_event_increment_range(Bench& b) {
+  Queue q(b);
+  Strobe strobe(b, q);
+  boot(b);
+  commit_all(b, actions(0x1000, {ADD, INSERT, ADD, INSERT}, 0xF), actions(0, {PASS, PASS, PASS, PASS}, 0));
+  const auto frames = load_frames("tsq_events");
+  const size_t epoch = b.epochs().size() - 1;
+  const uint32_t width = 3;
+  b.expect_write(REG_PPS_WIDTH, width, true, "PPS_WIDTH");
+  q.event_ctrl(0xB);
+  const size_t from = b.phc_cycle() + 2;
+
+  const std::pair<uint32_t, uint32_t> increments[] = {{1, 0}, {3, 0xFFFFFFFF}};
+  uint64_t seconds = 10;
+  for (const auto& increment : increments) {
+    const double incr_ns = increment.first + increment.second / 4294967296.0;
+    const std::string what = "increment " + std::to_string(incr_ns) + " ns";
+    b.expect_write(REG_PHC_INCR_FRAC, increment.second, true, what + ": PHC_INCR_FRAC");
+    b.expect_write(REG_PHC_INCR_NS, increment.first, true, what + ": PHC_INCR_NS");
+    b.expect_read(REG_PHC_INCR_NS, increment.first, what + ": PHC_INCR_NS");
+    capture_time(b);
+
+    // time-of-day operands and egress entries
+    for (int port = 0; port < NUM_PORTS; ++port) send_frames(b, false, port, frames, 4, port + 1);
+    b.quiesce(200);
+    q.drain();
+
+    // captures and 1PPS across whole seconds
+    for (int phase = 0; phase < 4; ++phase) events_across_second(b, q, seconds++, incr_ns, phase);
+
+    // the shortest strobe period, then a strobe across a second
+    load_time(b, seconds, 0);
+    strobe.arm(seconds, 400, 32);
+    b.run_core(1500);
+    strobe.disarm();
+    seconds++;
+    load_time(b, seconds, 999999000);
+    strobe.arm(seconds, 999999500, 250);
+    b.run_core(2000);
+    strobe.disarm();
+    seconds++;
+    capture_time(b);
+  }
+  expect_drops(b, q, 0, "increment bounds");
+  const size_t end = b.phc_cycle();
+  strobe.check(from, end);
+  check_pps_run(b, q, epoch, from, end, width);
+}
+
+// ----------------------------------------------------------------------------
 // Registration
 // ----------------------------------------------------------------------------
 const RegisterTest tests[] = {
@@ -1400,6 +1720,10 @@ const RegisterTest tests[] = {
     {"event_capture", test_event_capture},
     {"event_irq", test_event_irq},
     {"irq_lock_lost", test_irq_lock_lost},
+    {"tsq_udp6_long", test_tsq_udp6_long},
+    {"tsq_tag_control", test_tsq_tag_control},
+    {"event_increment_zero", test_event_increment_zero},
+    {"event_increment_range", test_event_increment_range},
     {"tsq_depth8", [](Bench& b) { depth_test(b, 8); }},
     {"tsq_depth64", [](Bench& b) { depth_test(b, 64); }},
 };

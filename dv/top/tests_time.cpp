@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -31,6 +32,8 @@ uint32_t all_ports() { return (1u << NUM_PORTS) - 1; }
 
 double us(uint64_t time_fs) { return static_cast<double>(time_fs) / US_FS; }
 
+double to_ns_units(long double units) { return static_cast<double>(units) / UNITS_PER_NS; }
+
 std::vector<Frame> load_sets(std::initializer_list<const char*> sets) {
   std::vector<Frame> all;
   for (const char* set : sets) {
@@ -52,16 +55,18 @@ Settings rx_settings(uint32_t latency, int32_t asym, std::initializer_list<int> 
 }
 
 // per port, so that a finding names its port by its latency and asymmetry
+void commit_port(Bench& b, int port, const Settings& tx, const Settings& rx) {
+  Settings port_tx = tx, port_rx = rx;
+  port_tx.latency += 0x2100 * port;
+  port_rx.latency += 0x1700 * port;
+  const int32_t asym = (port % 2 ? -1 : 1) * (0x1357 + 0x999 * port);
+  port_tx.asym = asym;
+  port_rx.asym = asym;
+  b.commit(port, port_tx, port_rx);
+}
+
 void commit_ports(Bench& b, const Settings& tx, const Settings& rx) {
-  for (int port = 0; port < NUM_PORTS; ++port) {
-    Settings port_tx = tx, port_rx = rx;
-    port_tx.latency += 0x2100 * port;
-    port_rx.latency += 0x1700 * port;
-    const int32_t asym = (port % 2 ? -1 : 1) * (0x1357 + 0x999 * port);
-    port_tx.asym = asym;
-    port_rx.asym = asym;
-    b.commit(port, port_tx, port_rx);
-  }
+  for (int port = 0; port < NUM_PORTS; ++port) commit_port(b, port, tx, rx);
 }
 
 void traffic(Bench& b, bool ingress, int port, const std::vector<Frame>& frames, size_t count) {
@@ -773,6 +778,259 @@ void test_time_ingress(Bench& b) {
 }
 
 // ----------------------------------------------------------------------------
+// Stale time windows
+// ----------------------------------------------------------------------------
+// One frame per trial, aimed at receive cycle k after the port's clock resumes from a 10 us stop or
+// after the core reset is asserted. Cycle 0 ends at the first receive edge after the resume, or after
+// the first core edge that samples i_rst_n low. The frame must be edited within the accuracy bound or
+// handled as a frame whose time is invalid.
+constexpr int STALE_LAST = 8;
+constexpr uint64_t STALE_STOP_FS = 10 * US_FS;
+
+struct StaleTrial {
+  int port = 0;
+  int cycle = 0;
+  bool stop = false;
+  size_t send_id = 0;
+  uint64_t event_fs = 0;  // last receive edge before the stop, or the core edge that samples the reset
+};
+
+// queues a frame on an idle ingress path so that its start word is driven in receive cycle word
+size_t place_frame(Bench& b, int port, const Frame& frame, uint64_t word, bool lane4) {
+  PathState& path = b.path(true, port);
+  Send send;
+  send.frame = frame;
+  send.lane4 = lane4 ? 1 : 0;
+  const int64_t target = static_cast<int64_t>(8 * word) + (lane4 ? 4 : 0);
+  send.extra_gap = static_cast<int>(target - path.last_term - 8);
+  b.send(true, port, send);
+  return path.sends.size() + path.queue.size() - 1;
+}
+
+bool wait_port_lock(Bench& b, int port, uint64_t limit_fs, const std::string& what) {
+  const uint64_t end = b.now_fs() + limit_fs;
+  while (!((b.read(REG_PORT_STATUS) >> (8 + port)) & 1)) {
+    if (b.now_fs() > end) {
+      b.fail(what + ": RX_LOCKED[" + std::to_string(port) + "] not set within " + std::to_string(us(limit_fs)) +
+             " us");
+      return false;
+    }
+    b.run_core(16);
+  }
+  return true;
+}
+
+// receive cycle of a trial's start counted from its event, from the recorded edges
+int stale_cycle(const Bench& b, const StaleTrial& trial, const Segment& segment, size_t index) {
+  const uint64_t capture = segment.time_fs[index];
+  int edges = 0;
+  for (size_t k = 0; k <= index; ++k) {
+    if (segment.time_fs[k] > trial.event_fs && segment.time_fs[k] <= capture) edges++;
+  }
+  (void)b;
+  return edges - 1;
+}
+
+void check_stale(Bench& b, const std::vector<StaleTrial>& trials) {
+  for (const StaleTrial& trial : trials) {
+    char what[120];
+    std::snprintf(what, sizeof(what), "%s, port %d, frame aimed at receive cycle %d",
+                  trial.stop ? "clock stop" : "core reset", trial.port, trial.cycle);
+    PathState& path = b.path(true, trial.port);
+    int seen_cycle = -100;
+    for (const Segment& segment : path.segments) {
+      for (const StartInfo& start : segment.starts) {
+        if (start.send_id == trial.send_id) seen_cycle = stale_cycle(b, trial, segment, start.index);
+      }
+    }
+    if (seen_cycle != trial.cycle) {
+      b.fail(std::string(what) + ": the start fell in receive cycle " + std::to_string(seen_cycle) +
+             " (testbench placement)");
+      continue;
+    }
+    const TimeRecord* record = nullptr;
+    for (const TimeRecord& candidate : b.time_records) {
+      if (candidate.ingress && candidate.port == trial.port && candidate.send_id == trial.send_id) record = &candidate;
+    }
+    if (!record) {
+      b.fail(std::string(what) + ": no correctionField record of the frame");
+      continue;
+    }
+    const bool changed = record->field_out != record->field_in;
+    const double error = to_ns_units(record->error);
+    if (changed && !record->written) {
+      b.fail(std::string(what) + ": correctionField written, where the rules leave no valid time or settings");
+    } else if (record->written && !record->has_ideal) {
+      b.fail(std::string(what) + ": edited with a time taken while the residence counter was in reset");
+    } else if (record->written && std::fabs(error) > 2.56) {
+      char text[240];
+      std::snprintf(text, sizeof(text), "%s: edited with a time %+.3f ns from its ideal, beyond 2.56 ns", what, error);
+      b.fail(text);
+    }
+    if (record->written) {
+      std::printf("%s: edited, %+.3f ns from its ideal\n", what, error);
+    } else {
+      std::printf("%s: time invalid, correctionField kept\n", what);
+    }
+  }
+}
+
+void stale_windows(Bench& b, bool stop) {
+  const Settings tx = make_settings(0, 0, PASS);
+  const Settings rx = rx_settings(0x1800, 0, {SUB, ADD, SUB, ADD}, 0);
+  start_locked(b, {35, -70, 80, -20, 55, -45, 15, -95}, tx, rx);
+  const auto frames = load_sets({"l2_events"});
+  auto trials = std::make_shared<std::vector<StaleTrial>>();
+
+  for (int cycle = 0; cycle <= STALE_LAST; ++cycle) {
+    StaleTrial trial;
+    trial.port = cycle % NUM_PORTS;
+    trial.cycle = cycle;
+    trial.stop = stop;
+    const std::string what = std::string(stop ? "clock stop" : "core reset") + " trial " + std::to_string(cycle);
+    if (stop && !wait_port_lock(b, trial.port, 2 * LOCK_TIME_FS, what)) return;
+    b.quiesce(20);
+
+    // the start word is driven 24 receive cycles from now
+    PathState& path = b.path(true, trial.port);
+    const uint64_t word = path.cycle + 24;
+    trial.send_id = place_frame(b, trial.port, frames[(5 * cycle) % frames.size()], word, cycle & 1);
+    if (stop) {
+      b.run_until([&] { return path.cycle >= word - cycle; }, 200);
+      trial.event_fs = b.now_fs();
+      b.stop_rx(trial.port, STALE_STOP_FS);
+      b.run_until([&] { return b.now_fs() > trial.event_fs + STALE_STOP_FS + 4 * US_FS; }, 20000);
+    } else {
+      // the reset is driven at the next core edge and first sampled at the one after
+      b.run_until([&] { return path.cycle + 1 >= word - cycle; }, 200);
+      b.core_reset(5);
+      b.run_until([&] { return b.core_in_reset(); }, 10);
+      trial.event_fs = b.now_fs() + CORE_PERIOD_FS;
+      b.run_until([&] { return b.core_reset_left() == 0 && !b.core_in_reset(); }, 100);
+      b.mark_fuzzy(trial.event_fs / 1000 - 200000, b.now() + 200000);
+      commit_ports(b, tx, rx);
+      await_lock(b, all_ports(), what);
+    }
+    trials->push_back(trial);
+  }
+  b.quiesce();
+  b.read_counters();
+  b.final_checks.push_back([&b, trials] { check_stale(b, *trials); });
+}
+
+void test_stale_stop(Bench& b) { stale_windows(b, true); }
+
+void test_stale_core(Bench& b) { stale_windows(b, false); }
+
+// ----------------------------------------------------------------------------
+// Follower settings written while locked
+// ----------------------------------------------------------------------------
+// Polls RX_LOCKED while frames flow. Returns the ports of must_hold that read unlocked.
+uint32_t hold_lock(Bench& b, const std::vector<Frame>& frames, uint64_t time_fs, uint32_t must_hold,
+                   const std::string& what) {
+  const uint64_t end = b.now_fs() + time_fs;
+  uint32_t lost = 0;
+  while (b.now_fs() < end) {
+    keep_busy(b, frames);
+    b.run_core(40);
+    lost |= must_hold & ~(b.read(REG_PORT_STATUS) >> 8);
+  }
+  if (lost) {
+    char text[200];
+    std::snprintf(text, sizeof(text), "%s: RX_LOCKED of ports 0x%x read 0, expected every port of 0x%x locked",
+                  what.c_str(), lost, must_hold);
+    b.fail(text);
+  }
+  return lost;
+}
+
+// every ingress time taken while the follower reported lock lies within 2.56 ns of its ideal
+void check_locked_times(Bench& b) {
+  size_t count = 0, beyond = 0;
+  double worst = 0;
+  for (const TimeRecord& record : b.time_records) {
+    if (!record.ingress || !record.written || (record.op != SUB && record.op != ADD) || !record.has_ideal) continue;
+    count++;
+    const double error = to_ns_units(record.error);
+    worst = std::max(worst, std::fabs(error));
+    if (std::fabs(error) <= 2.56) continue;
+    if (++beyond <= 8) {
+      char text[200];
+      std::snprintf(text, sizeof(text), "rx%d: frame '%s' sampled at %.3f us: ingress operand %+.3f ns from its "
+                    "ideal, beyond 2.56 ns", record.port, record.name.c_str(), us(record.time_fs), error);
+      b.fail(text);
+    }
+  }
+  std::printf("locked ingress times: %zu, worst %.3f ns, %zu beyond 2.56 ns\n", count, worst, beyond);
+  if (count == 0) b.fail("no ingress time of a locked follower was measured");
+}
+
+void test_follower_settings(Bench& b) {
+  const Settings tx = rx_settings(0x3000, 0, {ADD, ADD, ADD, ADD}, 0);
+  const Settings rx = rx_settings(0x1800, 0, {SUB, ADD, SUB, ADD}, 0b0100);
+  start_locked(b, {60, -45, 95, -30, 25, -80, 40, -100}, tx, rx);
+  const auto frames = load_sets({"line_rate", "l2_events", "udp4_events"});
+  set_lanes(b, Lane::RANDOM, 8);
+  b.final_checks.push_back([&b] { check_locked_times(b); });
+  hold_lock(b, frames, 4 * US_FS, all_ports(), "before any follower setting");
+
+  // faster gains, taken up port by port
+  b.expect_write(REG_TF_GAIN, (13u << 8) | 5, true, "TF_GAIN");
+  hold_lock(b, frames, 4 * US_FS, all_ports(), "TF_GAIN written, no commit");
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    commit_port(b, port, tx, rx);
+    hold_lock(b, frames, 3 * US_FS, all_ports(), "TF_GAIN committed to port " + std::to_string(port));
+  }
+
+  // a shorter lock count keeps the lock
+  b.expect_write(REG_TF_LOCK_COUNT, 512, true, "TF_LOCK_COUNT");
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    commit_port(b, port, tx, rx);
+    hold_lock(b, frames, 3 * US_FS, all_ports(), "TF_LOCK_COUNT committed to port " + std::to_string(port));
+  }
+
+  // a bound that no filtered error meets takes the lock of the committed port only
+  b.expect_write(REG_TF_LOCK_BOUND, 0x100, true, "TF_LOCK_BOUND");
+  hold_lock(b, frames, 20 * US_FS, all_ports(), "TF_LOCK_BOUND 0x100 written, no commit");
+  commit_port(b, 0, tx, rx);
+  const uint32_t others = all_ports() & ~1u;
+  const uint64_t limit = b.now_fs() + 50 * US_FS;
+  uint32_t lost = 0;
+  while (b.now_fs() < limit) {
+    keep_busy(b, frames);
+    b.run_core(40);
+    const uint32_t locked = b.read(REG_PORT_STATUS) >> 8;
+    lost |= others & ~locked;
+    if (!(locked & 1)) break;
+  }
+  if (b.now_fs() >= limit) b.fail("TF_LOCK_BOUND 0x100 committed to port 0: RX_LOCKED[0] still set after 50 us");
+  if (lost) b.fail("TF_LOCK_BOUND 0x100 committed to port 0 alone: other ports lost RX_LOCKED");
+
+  // the reset bound again: lock after TF_LOCK_COUNT + 1 receive cycles in bound
+  b.expect_write(REG_TF_LOCK_BOUND, 0x8000, true, "TF_LOCK_BOUND");
+  const uint64_t go = b.now_fs();
+  commit_port(b, 0, tx, rx);
+  if (wait_port_lock(b, 0, 20 * US_FS, "TF_LOCK_BOUND 0x8000 committed to port 0")) {
+    const double cycles = static_cast<double>(b.now_fs() - go) / CORE_PERIOD_FS;
+    std::printf("port 0 locked again %.0f cycles after the commit began\n", cycles);
+    if (cycles < 513) b.fail("port 0 locked again " + std::to_string(cycles) + " cycles after the commit began, "
+                             "before 513 receive cycles in bound");
+    if (cycles > 513 + 256 + 64 + 64) {
+      b.fail("port 0 locked again " + std::to_string(cycles) + " cycles after the commit began, TF_LOCK_COUNT 512 "
+             "allows 513 receive cycles in bound after the commit and its handshake");
+    }
+  }
+  hold_lock(b, frames, 3 * US_FS, all_ports(), "after the relock of port 0");
+
+  // reset values on every port
+  b.expect_write(REG_TF_GAIN, 0xE06, true, "TF_GAIN");
+  b.expect_write(REG_TF_LOCK_COUNT, 4096, true, "TF_LOCK_COUNT");
+  for (int port = 0; port < NUM_PORTS; ++port) commit_port(b, port, tx, rx);
+  hold_lock(b, frames, 6 * US_FS, all_ports(), "reset settings committed");
+  drain_all(b);
+}
+
+// ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
 const RegisterTest registered[] = {
@@ -790,6 +1048,9 @@ const RegisterTest registered[] = {
     {"time_control_chars", test_time_control_chars},
     {"time_actions", test_time_actions},
     {"time_ingress", test_time_ingress},
+    {"time_stale_stop", test_stale_stop},
+    {"time_stale_core", test_stale_core},
+    {"time_follower_settings", test_follower_settings},
 };
 
 }  // namespace

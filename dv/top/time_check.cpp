@@ -15,6 +15,10 @@ constexpr int OP_SUB = 1, OP_ADD = 2;
 constexpr uint64_t CORE_RESET_MARGIN_FS = 16 * CORE_PERIOD_FS;  // core reset level synchronized to the port
 constexpr uint64_t LOCK_MARGIN_FS = 64 * CORE_PERIOD_FS;
 constexpr uint64_t STALE_CYCLES = 8;  // a follower may keep its lock that long after its clock resumes
+
+// A frame's time is valid only if the follower stays locked through the six receive cycles after its
+// sample, so frames sampled this many receive cycles before a clock stop or a core reset may go either way.
+constexpr uint64_t LOSS_LEAD_CYCLES = 12;
 constexpr size_t REPORTED = 8;
 
 bool sub_or_add(int op) { return op == OP_SUB || op == OP_ADD; }
@@ -88,6 +92,13 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
   }
   if (!ended) return state;
 
+  // lock lost soon after the sample
+  const uint64_t lead = LOSS_LEAD_CYCLES * rx_clock_[port].period_fs;
+  bool loss_ahead = false;
+  for (const Span& stop : rx_stops_[port]) loss_ahead = loss_ahead || (stop.start > time_fs && stop.start <= time_fs + lead);
+  for (const Span& span : core_resets_) loss_ahead = loss_ahead || (span.start > time_fs && span.start <= time_fs + lead);
+  for (const Span& span : rx_resets_[port]) loss_ahead = loss_ahead || (span.start > time_fs && span.start <= time_fs + lead);
+
   // after a clock stop the follower keeps a stale lock for a few cycles, then acquires again
   for (const Span& stop : rx_stops_[port]) {
     if (stop.start > end && stop.end <= time_fs) {
@@ -108,6 +119,10 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
   }
   state.window = state.steady && time_fs > end + LOCK_TIME_FS + LOCK_MARGIN_FS ? TimeWindow::VALID
                                                                               : TimeWindow::EITHER;
+  if (loss_ahead) {
+    state.steady = false;
+    state.window = TimeWindow::EITHER;
+  }
   return state;
 }
 

@@ -13,7 +13,9 @@ TOP_SEED     ?=
 # queue, event unit, counter and interrupt tests (tests_queue.cpp)
 TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_race tsq_irq \
                    tsq_counters tsq_reset_core tsq_reset_rx0 tsq_reset_rx1 tsq_reset_rx2 \
-                   tsq_reset_rx3 event_pps event_strobe event_capture event_irq irq_lock_lost
+                   tsq_reset_rx3 event_pps event_strobe event_capture event_irq irq_lock_lost \
+                   tsq_udp6_long tsq_tag_control event_increment_zero \
+                   event_increment_range
 
 # tests that run on the TSQ_DEPTH = 8 and 64 builds
 TOP_TSQ8_TESTS  := tsq_depth8
@@ -34,7 +36,8 @@ TOP_VLAN0_TESTS := vlan0_tags
 # ingress time, residence and follower lock tests (tests_time.cpp)
 TOP_TIME_TESTS := time_accuracy_a time_accuracy_b time_accuracy_wander time_residence \
                   time_rx_reset time_core_reset time_unlocked time_clock_stop time_line_rate time_of_day \
-                  time_start_lanes time_control_chars time_actions time_ingress
+                  time_start_lanes time_control_chars time_actions time_ingress \
+                  time_stale_stop time_stale_core time_follower_settings
 
 # a short set on builds of other parameters, each test named BUILD.TEST
 TOP_PARAM_BUILDS := ports1 ports8 vlan1

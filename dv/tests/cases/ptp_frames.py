@@ -402,6 +402,28 @@ def set_tsq_udp6():
     return frames
 
 
+def set_udp6_long():
+    """UDP/IPv6 event messages whose trailer sits just before the FCS, in frames of 2,040 to 2,060
+    bytes around the saturation of the line offset at 2047, and in the longest frame that the IPv6
+    payload length can describe, behind two tags and both extension headers."""
+    frames = []
+    for length in range(2040, 2061):
+        msg_type = EVENT_TYPES[length % 4]
+        message = ptp_message(msg_type, seq_id=0x3000 + length, domain=length & 0xFF,
+                              two_step=msg_type == SYNC, correction=0x0000_0033_0000_0000 + length)
+        extra = length - 4 - len(udp6_frame(message))
+        frame = with_fcs(udp6_frame(message, extra))
+        assert len(frame) == length
+        frames.append((f"udp6_long_{length}_{TYPE_NAMES[msg_type]}", frame))
+    message = ptp_message(SYNC, seq_id=0x3FFF, domain=0x5A, correction=0x0000_0044_0000_0000)
+    bare = udp6_frame(message, 0, 64, 64, (TPID_STAG, TPID_CTAG))
+    extra = 0xFFFF - (len(bare) - 14 - 8 - 40)
+    frame = with_fcs(udp6_frame(message, extra, 64, 64, (TPID_STAG, TPID_CTAG)))
+    assert len(frame) == 14 + 8 + 40 + 0xFFFF + 4
+    frames.append(("udp6_long_max_sync", frame))
+    return frames
+
+
 SETS = {
     "l2_events": set_l2_events,
     "udp4_events": set_udp4_events,
@@ -418,6 +440,7 @@ SETS = {
     "udp6_events": set_udp6_events,
     "tsq_events": set_tsq_events,
     "tsq_udp6": set_tsq_udp6,
+    "udp6_long": set_udp6_long,
 }
 
 

@@ -255,6 +255,7 @@ bool Phc::write(uint64_t n, uint32_t offset, uint32_t value) {
     value = command;
   }
   if ((offset == PHC_SEC_HI || offset == PHC_SEC_LO || offset == PHC_NSEC) && pending) return false;
+  if (offset == PHC_INCR_NS && (value & INCR_NS_MASK) == 0) return false;
 
   s.write_due = true;
   s.write_offset = offset;
