@@ -821,13 +821,12 @@ bool wait_port_lock(Bench& b, int port, uint64_t limit_fs, const std::string& wh
 }
 
 // receive cycle of a trial's start counted from its event, from the recorded edges
-int stale_cycle(const Bench& b, const StaleTrial& trial, const Segment& segment, size_t index) {
+int stale_cycle(const StaleTrial& trial, const Segment& segment, size_t index) {
   const uint64_t capture = segment.time_fs[index];
   int edges = 0;
   for (size_t k = 0; k <= index; ++k) {
     if (segment.time_fs[k] > trial.event_fs && segment.time_fs[k] <= capture) edges++;
   }
-  (void)b;
   return edges - 1;
 }
 
@@ -840,7 +839,7 @@ void check_stale(Bench& b, const std::vector<StaleTrial>& trials) {
     int seen_cycle = -100;
     for (const Segment& segment : path.segments) {
       for (const StartInfo& start : segment.starts) {
-        if (start.send_id == trial.send_id) seen_cycle = stale_cycle(b, trial, segment, start.index);
+        if (start.send_id == trial.send_id) seen_cycle = stale_cycle(trial, segment, start.index);
       }
     }
     if (seen_cycle != trial.cycle) {
@@ -989,38 +988,45 @@ void test_follower_settings(Bench& b) {
     hold_lock(b, frames, 3 * US_FS, all_ports(), "TF_LOCK_COUNT committed to port " + std::to_string(port));
   }
 
-  // a bound that no filtered error meets takes the lock of the committed port only
-  b.expect_write(REG_TF_LOCK_BOUND, 0x100, true, "TF_LOCK_BOUND");
-  hold_lock(b, frames, 20 * US_FS, all_ports(), "TF_LOCK_BOUND 0x100 written, no commit");
-  commit_port(b, 0, tx, rx);
-  const uint32_t others = all_ports() & ~1u;
-  const uint64_t limit = b.now_fs() + 50 * US_FS;
-  uint32_t lost = 0;
-  while (b.now_fs() < limit) {
-    keep_busy(b, frames);
-    b.run_core(40);
-    const uint32_t locked = b.read(REG_PORT_STATUS) >> 8;
-    lost |= others & ~locked;
-    if (!(locked & 1)) break;
-  }
-  if (b.now_fs() >= limit) b.fail("TF_LOCK_BOUND 0x100 committed to port 0: RX_LOCKED[0] still set after 50 us");
-  if (lost) b.fail("TF_LOCK_BOUND 0x100 committed to port 0 alone: other ports lost RX_LOCKED");
-
-  // the reset bound again: lock after TF_LOCK_COUNT + 1 receive cycles in bound
-  b.expect_write(REG_TF_LOCK_BOUND, 0x8000, true, "TF_LOCK_BOUND");
-  const uint64_t go = b.now_fs();
-  commit_port(b, 0, tx, rx);
-  if (wait_port_lock(b, 0, 20 * US_FS, "TF_LOCK_BOUND 0x8000 committed to port 0")) {
-    const double cycles = static_cast<double>(b.now_fs() - go) / CORE_PERIOD_FS;
-    std::printf("port 0 locked again %.0f cycles after the commit began\n", cycles);
-    if (cycles < 513) b.fail("port 0 locked again " + std::to_string(cycles) + " cycles after the commit began, "
-                             "before 513 receive cycles in bound");
-    if (cycles > 513 + 256 + 64 + 64) {
-      b.fail("port 0 locked again " + std::to_string(cycles) + " cycles after the commit began, TF_LOCK_COUNT 512 "
-             "allows 513 receive cycles in bound after the commit and its handshake");
+  // a bound that no filtered error meets takes the lock of the committed port only, and the reset
+  // bound brings it back after TF_LOCK_COUNT + 1 receive cycles in bound
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    const std::string what = "port " + std::to_string(port);
+    const uint32_t others = all_ports() & ~(1u << port);
+    b.expect_write(REG_TF_LOCK_BOUND, 0x100, true, "TF_LOCK_BOUND");
+    hold_lock(b, frames, 4 * US_FS, all_ports(), "TF_LOCK_BOUND 0x100 written, no commit");
+    commit_port(b, port, tx, rx);
+    const uint64_t limit = b.now_fs() + 50 * US_FS;
+    uint32_t lost = 0;
+    bool locked = true;
+    while (locked && b.now_fs() < limit) {
+      keep_busy(b, frames);
+      b.run_core(40);
+      const uint32_t status = b.read(REG_PORT_STATUS) >> 8;
+      lost |= others & ~status;
+      locked = (status >> port) & 1;
     }
+    if (locked) b.fail("TF_LOCK_BOUND 0x100 committed to " + what + ": RX_LOCKED still set after 50 us");
+    if (lost) b.fail("TF_LOCK_BOUND 0x100 committed to " + what + " alone: other ports lost RX_LOCKED");
+
+    b.expect_write(REG_TF_LOCK_BOUND, 0x8000, true, "TF_LOCK_BOUND");
+    const uint64_t go = b.now_fs();
+    commit_port(b, port, tx, rx);
+    if (wait_port_lock(b, port, 20 * US_FS, "TF_LOCK_BOUND 0x8000 committed to " + what)) {
+      const double cycles = static_cast<double>(b.now_fs() - go) / CORE_PERIOD_FS;
+      std::printf("%s locked again %.0f cycles after the commit began\n", what.c_str(), cycles);
+      if (cycles < 513) {
+        b.fail(what + " locked again " + std::to_string(cycles) + " cycles after the commit began, before 513 "
+               "receive cycles in bound");
+      }
+      // the commit handshake takes up to 256 core cycles, RX_LOCKED and its read a few more
+      if (cycles > 513 + 256 + 128) {
+        b.fail(what + " locked again " + std::to_string(cycles) + " cycles after the commit began, where "
+               "TF_LOCK_COUNT 512 gives 513 receive cycles in bound after the commit");
+      }
+    }
+    hold_lock(b, frames, 3 * US_FS, all_ports(), "after the relock of " + what);
   }
-  hold_lock(b, frames, 3 * US_FS, all_ports(), "after the relock of port 0");
 
   // reset values on every port
   b.expect_write(REG_TF_GAIN, 0xE06, true, "TF_GAIN");

@@ -94,10 +94,13 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
 
   // lock lost soon after the sample
   const uint64_t lead = LOSS_LEAD_CYCLES * rx_clock_[port].period_fs;
-  bool loss_ahead = false;
-  for (const Span& stop : rx_stops_[port]) loss_ahead = loss_ahead || (stop.start > time_fs && stop.start <= time_fs + lead);
-  for (const Span& span : core_resets_) loss_ahead = loss_ahead || (span.start > time_fs && span.start <= time_fs + lead);
-  for (const Span& span : rx_resets_[port]) loss_ahead = loss_ahead || (span.start > time_fs && span.start <= time_fs + lead);
+  auto ahead = [&](const std::vector<Span>& spans) {
+    for (const Span& span : spans) {
+      if (span.start > time_fs && span.start <= time_fs + lead) return true;
+    }
+    return false;
+  };
+  const bool loss_ahead = ahead(rx_stops_[port]) || ahead(core_resets_) || ahead(rx_resets_[port]);
 
   // after a clock stop the follower keeps a stale lock for a few cycles, then acquires again
   for (const Span& stop : rx_stops_[port]) {
