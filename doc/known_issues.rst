@@ -122,8 +122,9 @@ figures are in the README.
        not fixed. top.tsq_udp6_long shows it (failing tests below).
    * - tb_agr_path fails at seeds 21, 22, 32 and 51
      - Those seeds put an error character on domainNumber, which cuts no field. The testbench's reference
-       expects the domain byte from before the error, and the path reports 0xFE from the line. The
-       specification does not say which is right. make test runs seed 1 only.
+       expects the domain byte from before the error, and the path reports 0xFE from the line. The tag
+       rule that takes the data bits of domainNumber and sequenceId whatever their control bits makes the
+       path right, and top.tsq_tag_domain checks it at the top level. make test runs seed 1 only.
    * - The event unit's rules assume an increment from 1 ns to 4 ns
      - Below about 0.33 ns a capture could read 10^9 ns. The increment register allows smaller values, and
        top.event_increment_zero, which expects a write with NS = 0 to be refused, fails (failing tests

@@ -1470,7 +1470,6 @@ void test_tsq_udp6_long(Bench& b) {
 // The tag takes the data bits of domainNumber and sequenceId whatever their control bits. flagField
 // is written by insert and read by the UDP/IPv4 checksum edit, so a control character there cuts as
 // any field does, and one on messageType makes the frame no candidate.
-constexpr int TAG_OFFSETS[] = {0, 4, 6, 7, 30, 31};
 constexpr uint8_t TAG_CHARS[] = {0xFE, 0x07};
 
 enum class Outcome { NONE, EDITED, ERRORED };
@@ -1489,7 +1488,66 @@ Outcome tag_outcome(const Parsed& parsed, bool csum_nonzero, bool ingress, int o
   return Outcome::EDITED;
 }
 
-void test_tsq_tag_control(Bench& b) {
+// one path, one control character at H + offset of every frame
+void tag_case(Bench& b, Queue& q, const std::vector<Frame>& frames, bool ingress, int port,
+              const Settings& settings, uint8_t character, int offset) {
+  char what[120];
+  std::snprintf(what, sizeof(what), "%s%d, control 0x%02x at H+%d", ingress ? "rx" : "tx", port, character, offset);
+  const Counts before = read_port_counts(b, port);
+  Counts want;
+  std::vector<uint32_t> tags;
+  for (size_t k = 0; k < frames.size(); ++k) {
+    const Frame& frame = frames[k];
+    const Parsed parsed = parse_frame(frame.bytes);
+    const size_t header = header_offset(frame, parsed);
+    if ((frame.bytes[header + 1] & 0xF) != 2) {
+      b.fail("frame '" + frame.name + "': no PTP header at byte " + std::to_string(header) + " (testbench)");
+    }
+    Send send;
+    send.frame = frame;
+    send.lane4 = static_cast<int>((k + offset) & 1);
+    send.inject_offset = static_cast<int>(header) + offset;
+    send.inject_char = character;
+    b.send(ingress, port, send);
+
+    const int type = frame.bytes[header] & 0xF;
+    const bool csum_nonzero =
+        parsed.cls == 2 && (frame.bytes[parsed.csum_off] | frame.bytes[parsed.csum_off + 1]) != 0;
+    const Outcome outcome = tag_outcome(parsed, csum_nonzero, ingress, settings.actions[type].op, offset);
+    if (outcome == Outcome::EDITED) want.edited++;
+    if (outcome == Outcome::ERRORED) want.errored++;
+    if (outcome != Outcome::EDITED) continue;
+
+    // expected tag: the sent data bytes, with the control character's data in its place
+    std::vector<uint8_t> sent = frame.bytes;
+    sent[header + offset] = character;
+    TsqTag tag;
+    tag.port = port;
+    tag.ingress = ingress;
+    tag.msg_type = type & 3;
+    tag.domain = sent[header + 4];
+    tag.seq_id = (sent[header + 30] << 8) | sent[header + 31];
+    tags.push_back(agr_model::pack_tag(tag));
+  }
+  b.quiesce(200);
+
+  // entries in sending order, the STEP bit aside
+  std::vector<uint32_t> popped;
+  Pop entry{};
+  while (popped.size() < 64 && q.pop(&entry)) popped.push_back(entry.tag & 0x7FFFFFFF);
+  q.drain();
+  if (popped != tags) {
+    std::string text = std::string(what) + ": queue tags";
+    for (uint32_t tag : popped) text += " " + Queue::hex(tag);
+    text += ", the rules give";
+    for (uint32_t tag : tags) text += " " + Queue::hex(tag);
+    b.fail(text);
+  }
+  expect_counts(b, port, before, want, what);
+}
+
+// offset is the tag byte's place from the PTP header H
+void test_tsq_tag_control(Bench& b, int offset) {
   Queue q(b);
   boot(b);
   const Settings tx = actions(0x1000, {ADD, INSERT, ADD, INSERT}, 0xF, 0b0100, 0x77);
@@ -1508,73 +1566,12 @@ void test_tsq_tag_control(Bench& b) {
     if (frame.name == "udp6_x2_sync" || frame.name == "udp6_x3_pdelay_resp") frames.push_back(frame);
   }
 
-  size_t cases = 0;
   for (bool ingress : {false, true}) {
     for (int port = 0; port < NUM_PORTS; ++port) {
-      const Settings& settings = ingress ? rx : tx;
-      for (uint8_t character : TAG_CHARS) {
-        for (int offset : TAG_OFFSETS) {
-          char what[120];
-          std::snprintf(what, sizeof(what), "%s%d, control 0x%02x at H+%d", ingress ? "rx" : "tx", port, character,
-                        offset);
-          const Counts before = read_port_counts(b, port);
-          Counts want;
-          std::vector<uint32_t> tags;
-          for (size_t k = 0; k < frames.size(); ++k) {
-            const Frame& frame = frames[k];
-            const Parsed parsed = parse_frame(frame.bytes);
-            const size_t header = header_offset(frame, parsed);
-            if ((frame.bytes[header + 1] & 0xF) != 2) {
-              b.fail("frame '" + frame.name + "': no PTP header at byte " + std::to_string(header) + " (testbench)");
-            }
-            Send send;
-            send.frame = frame;
-            send.lane4 = static_cast<int>((k + offset) & 1);
-            send.inject_offset = static_cast<int>(header) + offset;
-            send.inject_char = character;
-            b.send(ingress, port, send);
-
-            const int type = frame.bytes[header] & 0xF;
-            const bool csum_nonzero =
-                parsed.cls == 2 && (frame.bytes[parsed.csum_off] | frame.bytes[parsed.csum_off + 1]) != 0;
-            const Outcome outcome = tag_outcome(parsed, csum_nonzero, ingress, settings.actions[type].op, offset);
-            if (outcome == Outcome::EDITED) want.edited++;
-            if (outcome == Outcome::ERRORED) want.errored++;
-            if (outcome != Outcome::EDITED) continue;
-
-            // expected tag: the sent data bytes, with the control character's data in its place
-            std::vector<uint8_t> sent = frame.bytes;
-            sent[header + offset] = character;
-            TsqTag tag;
-            tag.port = port;
-            tag.ingress = ingress;
-            tag.msg_type = type & 3;
-            tag.domain = sent[header + 4];
-            tag.seq_id = (sent[header + 30] << 8) | sent[header + 31];
-            tags.push_back(agr_model::pack_tag(tag));
-          }
-          b.quiesce(200);
-
-          // entries in sending order, the STEP bit aside
-          std::vector<uint32_t> popped;
-          Pop entry{};
-          while (popped.size() < 64 && q.pop(&entry)) popped.push_back(entry.tag & 0x7FFFFFFF);
-          q.drain();
-          if (popped != tags) {
-            std::string text = std::string(what) + ": queue tags";
-            for (uint32_t tag : popped) text += " " + Queue::hex(tag);
-            text += ", the rules give";
-            for (uint32_t tag : tags) text += " " + Queue::hex(tag);
-            b.fail(text);
-          }
-          expect_counts(b, port, before, want, what);
-          cases++;
-        }
-      }
+      for (uint8_t character : TAG_CHARS) tag_case(b, q, frames, ingress, port, ingress ? rx : tx, character, offset);
     }
   }
   b.read_counters();
-  std::printf("tag control characters: %zu cases of %zu frames\n", cases, frames.size());
 }
 
 // ----------------------------------------------------------------------------
@@ -1721,7 +1718,12 @@ const RegisterTest tests[] = {
     {"event_irq", test_event_irq},
     {"irq_lock_lost", test_irq_lock_lost},
     {"tsq_udp6_long", test_tsq_udp6_long},
-    {"tsq_tag_control", test_tsq_tag_control},
+    {"tsq_tag_type", [](Bench& b) { test_tsq_tag_control(b, 0); }},
+    {"tsq_tag_domain", [](Bench& b) { test_tsq_tag_control(b, 4); }},
+    {"tsq_tag_flags6", [](Bench& b) { test_tsq_tag_control(b, 6); }},
+    {"tsq_tag_flags7", [](Bench& b) { test_tsq_tag_control(b, 7); }},
+    {"tsq_tag_seq30", [](Bench& b) { test_tsq_tag_control(b, 30); }},
+    {"tsq_tag_seq31", [](Bench& b) { test_tsq_tag_control(b, 31); }},
     {"event_increment_zero", test_event_increment_zero},
     {"event_increment_range", test_event_increment_range},
     {"tsq_depth8", [](Bench& b) { depth_test(b, 8); }},

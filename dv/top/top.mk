@@ -14,8 +14,8 @@ TOP_SEED     ?=
 TOP_QUEUE_TESTS := tsq_egress_line_rate tsq_line_rate tsq_udp6_skipped tsq_pop_race tsq_irq \
                    tsq_counters tsq_reset_core tsq_reset_rx0 tsq_reset_rx1 tsq_reset_rx2 \
                    tsq_reset_rx3 event_pps event_strobe event_capture event_irq irq_lock_lost \
-                   tsq_udp6_long tsq_tag_control event_increment_zero \
-                   event_increment_range
+                   tsq_udp6_long tsq_tag_type tsq_tag_domain tsq_tag_flags6 tsq_tag_flags7 \
+                   tsq_tag_seq30 tsq_tag_seq31 event_increment_zero event_increment_range
 
 # tests that run on the TSQ_DEPTH = 8 and 64 builds
 TOP_TSQ8_TESTS  := tsq_depth8
