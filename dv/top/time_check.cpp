@@ -15,6 +15,10 @@ constexpr int OP_SUB = 1, OP_ADD = 2;
 constexpr uint64_t CORE_RESET_MARGIN_FS = 16 * CORE_PERIOD_FS;  // core reset level synchronized to the port
 constexpr uint64_t LOCK_MARGIN_FS = 64 * CORE_PERIOD_FS;
 constexpr uint64_t STALE_CYCLES = 8;  // a follower may keep its lock that long after its clock resumes
+
+// A frame's time is valid only if the follower stays locked through the six receive cycles after its
+// sample, so frames sampled this many receive cycles before a clock stop or a core reset may go either way.
+constexpr uint64_t LOSS_LEAD_CYCLES = 12;
 constexpr size_t REPORTED = 8;
 
 bool sub_or_add(int op) { return op == OP_SUB || op == OP_ADD; }
@@ -88,6 +92,16 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
   }
   if (!ended) return state;
 
+  // lock lost soon after the sample
+  const uint64_t lead = LOSS_LEAD_CYCLES * rx_clock_[port].period_fs;
+  auto ahead = [&](const std::vector<Span>& spans) {
+    for (const Span& span : spans) {
+      if (span.start > time_fs && span.start <= time_fs + lead) return true;
+    }
+    return false;
+  };
+  const bool loss_ahead = ahead(rx_stops_[port]) || ahead(core_resets_) || ahead(rx_resets_[port]);
+
   // after a clock stop the follower keeps a stale lock for a few cycles, then acquires again
   for (const Span& stop : rx_stops_[port]) {
     if (stop.start > end && stop.end <= time_fs) {
@@ -108,6 +122,10 @@ TimeState Bench::time_state(int port, uint64_t time_fs) const {
   }
   state.window = state.steady && time_fs > end + LOCK_TIME_FS + LOCK_MARGIN_FS ? TimeWindow::VALID
                                                                               : TimeWindow::EITHER;
+  if (loss_ahead) {
+    state.steady = false;
+    state.window = TimeWindow::EITHER;
+  }
   return state;
 }
 
