@@ -74,16 +74,32 @@ module agr_csum
     return '{sum: a ^ b ^ c, carry: {major[WORD_W-2:0], major[WORD_W-1]}};
   endfunction
 
-  // The end-around carry flips each bit whose lower bits are all ones, each
-  // bit by its own AND, so it adds no second carry chain.
+  // The end-around carry enters a parallel-prefix add: the group terms of
+  // bits i..0 take the carry out of bit 15 as their carry in.
   function automatic word_t ones_add(word_t a, word_t b);
-    logic  [WORD_W:0] total;
-    word_t            result;
-    total = {1'b0, a} + {1'b0, b};
-    for (int index = 0; index < WORD_W; index++) begin
-      result[index] = total[index] ^ (total[WORD_W] && &(total[WORD_W-1:0] | (word_t'('1) << index)));
+    word_t generate_bits;
+    word_t propagate_bits;
+    word_t group_generate;
+    word_t group_propagate;
+    word_t carries;
+    logic  [$clog2(WORD_W)-1:0] lower;
+    generate_bits   = a & b;
+    propagate_bits  = a ^ b;
+    group_generate  = generate_bits;
+    group_propagate = propagate_bits;
+    for (int level = 0; level < $clog2(WORD_W); level++) begin
+      for (int index = WORD_W - 1; index >= 0; index--) begin
+        if ((index >> level) % 2 == 1) begin
+          lower = $clog2(WORD_W)'(((index >> level) << level) - 1);
+          group_generate[index] = group_generate[index] ||
+              (group_propagate[index] && group_generate[lower]);
+          group_propagate[index] = group_propagate[index] && group_propagate[lower];
+        end
+      end
     end
-    return result;
+    carries = {group_generate[WORD_W-2:0] | (group_propagate[WORD_W-2:0] &
+        {(WORD_W - 1) {group_generate[WORD_W-1]}}), group_generate[WORD_W-1]};
+    return propagate_bits ^ carries;
   endfunction
 
   // network-order word in a slot of a line word
@@ -115,10 +131,11 @@ module agr_csum
   // ==========================================================================
   // Schedule
   // ==========================================================================
+  logic  desc_ipv4;
+  logic  desc_ipv6;
+  logic  desc_active;
   logic  is_ipv4;
   logic  is_ipv6;
-  logic  active;
-  logic  leaving;
   pos_t  line_first_widx;
   pos_t  corr_last_widx;
   pos_t  origin_last_widx;
@@ -128,9 +145,12 @@ module agr_csum
   slot_t origin_slot;
   slot_t key_slot;
   logic  ahead;
-  logic  field_at_r;
-  logic  origin_at_r;
-  logic  trailer_at_r;
+  logic  field_next;
+  logic  origin_next;
+  logic  new_next;
+  logic  field_pick;
+  logic  origin_pick;
+  logic  trailer_pick;
   logic  field_step;
   logic  origin_step;
   logic  trailer_step;
@@ -141,19 +161,20 @@ module agr_csum
   word_t sum_r;
   word_t sum_nxt;
 
+  assign desc_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
+  assign desc_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+  assign desc_active = (desc_ipv4 || desc_ipv6) && (i_corr_en || i_flags_clr || i_origin_en);
+
   // The class is kept a cycle too, for the same reason.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       is_ipv4 <= 1'b0;
       is_ipv6 <= 1'b0;
     end else begin
-      is_ipv4 <= i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
-      is_ipv6 <= i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+      is_ipv4 <= desc_ipv4;
+      is_ipv6 <= desc_ipv6;
     end
   end
-
-  assign active = (is_ipv4 || is_ipv6) && (corr_en_r || flags_clr_r || origin_en_r);
-  assign leaving = active && i_out_data && !i_out_sof;
 
   // word indices of R1 and of the field ends, counted like i_out_widx
   assign line_first_widx = {1'b0, i_out_widx} + pos_t'(FIELD_LEAD);
@@ -169,31 +190,38 @@ module agr_csum
     origin_slot <= i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2);
   end
 
-  // The word positions are compared on the data word ahead of each step and
-  // kept, since the descriptor comes through the hand-off select of the
-  // editor, too late to steer the terms of the sum in the same cycle. The
-  // word index then counts up by one into the step.
+  // The steps are picked on the data word ahead of each one and kept, since
+  // the descriptor comes through the hand-off select of the editor, too late
+  // to steer the terms of the sum in the same cycle. The word index then
+  // counts up by one into the step.
+  //
+  // IPv4 takes the checksum, flags and correctionField in one step. IPv6 takes
+  // the flags and correctionField, then originTimestamp, then the trailer.
   assign ahead = i_out_data && !i_out_sof;
+  assign field_next = desc_active && ahead && line_first_widx + pos_t'(1) == corr_last_widx;
+  assign origin_next = desc_active && desc_ipv6 && ahead &&
+      line_first_widx + pos_t'(1) == origin_last_widx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      field_at_r   <= 1'b0;
-      origin_at_r  <= 1'b0;
-      trailer_at_r <= 1'b0;
+      field_pick   <= 1'b0;
+      origin_pick  <= 1'b0;
+      trailer_pick <= 1'b0;
     end else begin
-      field_at_r   <= ahead && line_first_widx + pos_t'(1) == corr_last_widx;
-      origin_at_r  <= ahead && line_first_widx + pos_t'(1) == origin_last_widx;
-      trailer_at_r <= ahead && {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD + 1) == trailer_widx;
+      field_pick   <= field_next;
+      origin_pick  <= origin_next;
+      trailer_pick <= desc_active && desc_ipv6 && ahead &&
+          {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD + 1) == trailer_widx;
     end
   end
 
-  // IPv4 takes the checksum, flags and correctionField in one step. IPv6 takes
-  // the flags and correctionField, then originTimestamp, then the trailer.
-  assign field_step = leaving && field_at_r;
-  assign origin_step = leaving && is_ipv6 && origin_at_r;
-  assign trailer_step = leaving && is_ipv6 && trailer_at_r;
+  // The frame-data flag of R5 settles late, so it only decides whether a
+  // picked step is taken.
+  assign field_step = i_out_data && field_pick;
+  assign origin_step = i_out_data && origin_pick;
+  assign trailer_step = i_out_data && trailer_pick;
   assign trailer_split = &i_desc.csum_off[2:0];
-  assign key_slot = origin_step ? origin_slot : head_slot;
+  assign key_slot = origin_pick ? origin_slot : head_slot;
 
   // ==========================================================================
   // Old words
@@ -276,13 +304,15 @@ module agr_csum
   pair_t                 level4;
   pair_t                 level5;
   word_t                 total;
+  logic                  total_ones;
   word_t                 inverted;
 
   assign old_step    = field_step || origin_step;
-  assign line_take   = origin_step ? origin_en_r : field_step && corr_en_r;
+  assign new_next    = (field_step && is_ipv4) || origin_step;
+  assign origin_bits = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
+  assign line_take   = origin_pick ? origin_en_r : field_pick && corr_en_r;
   assign corr_take   = new_step_r && corr_en_r;
   assign origin_take = new_step_r && origin_en_r;
-  assign origin_bits = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
 
   always_comb begin
     for (int index = 0; index < CORR_WORDS; index++) begin
@@ -292,13 +322,13 @@ module agr_csum
     for (int index = 0; index < ORIGIN_WORDS; index++) begin
       terms[CORR_WORDS+index] = origin_take ? origin_bits[WORD_W*index+:WORD_W] : '0;
     end
-    if (field_step && is_ipv4) terms[TERM_CSUM] = terms[TERM_CSUM] | ~old_csum;
-    if (field_step) terms[TERM_EXTRA] = terms[TERM_EXTRA] | flags_term;
-    if (origin_step && origin_en_r) terms[TERM_EXTRA] = terms[TERM_EXTRA] | ~old_extra;
-    if (trailer_step) terms[TERM_TRAILER] = terms[TERM_TRAILER] | ~trailer_old;
+    if (field_pick && is_ipv4) terms[TERM_CSUM] = terms[TERM_CSUM] | ~old_csum;
+    if (field_pick) terms[TERM_EXTRA] = terms[TERM_EXTRA] | flags_term;
+    if (origin_pick && origin_en_r) terms[TERM_EXTRA] = terms[TERM_EXTRA] | ~old_extra;
+    if (trailer_pick) terms[TERM_TRAILER] = terms[TERM_TRAILER] | ~trailer_old;
     terms[TERM_SUM] = '0;
-    if (origin_step || new_step_r) terms[TERM_SUM] = sum_r;
-    if (trailer_step) terms[TERM_SUM] = trailer_delta;
+    if (origin_pick || new_step_r) terms[TERM_SUM] = sum_r;
+    if (trailer_pick) terms[TERM_SUM] = trailer_delta;
   end
 
   assign level1_a = ones_csa(terms[0], terms[1], terms[2]);
@@ -312,6 +342,10 @@ module agr_csum
   assign total = ones_add(level5.sum, level5.carry);
   assign inverted = ~total;
 
+  // The test for an all-ones sum runs beside the end-around add. The add
+  // gives all ones exactly when the pair is complementary or all ones.
+  assign total_ones = &(level5.sum ^ level5.carry) || (&level5.sum && &level5.carry);
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -320,7 +354,7 @@ module agr_csum
   always_comb begin
     sum_nxt = sum_r;
     if (old_step || (new_step_r && is_ipv6)) sum_nxt = total;
-    else if (new_step_r) sum_nxt = inverted == '0 ? '1 : inverted;
+    else if (new_step_r) sum_nxt = total_ones ? '1 : inverted;
     else if (trailer_step) sum_nxt = inverted;
   end
 
@@ -333,7 +367,7 @@ module agr_csum
       write_r    <= 1'b0;
       split_r    <= 1'b0;
     end else begin
-      new_step_r <= (field_step && is_ipv4) || origin_step;
+      new_step_r <= new_next;
       write_r    <= i_out_data && ((new_step_r && is_ipv4) || trailer_step || split_r);
       split_r    <= trailer_step && trailer_split;
     end
@@ -362,20 +396,15 @@ module agr_csum
   // a write is never carried past the end of its frame
   assert property (write_r && !i_out_data |=> !write_r && !o_csum_write);
 
-  // the late enables match the current ones at every step
+  // the enables kept a cycle match the current ones at every step
   assert property (field_step || origin_step || new_step_r || trailer_step |->
       corr_en_r == i_corr_en && flags_clr_r == i_flags_clr && origin_en_r == i_origin_en);
 
-  // The steps from the class and positions kept a cycle are the steps of
-  // the descriptor in this cycle.
-  logic desc_ipv4;
-  logic desc_ipv6;
+  // The steps picked a cycle ahead are the steps of the descriptor and
+  // enables in this cycle.
   logic desc_leaving;
 
-  assign desc_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
-  assign desc_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
-  assign desc_leaving = (desc_ipv4 || desc_ipv6) && (corr_en_r || flags_clr_r || origin_en_r) &&
-      i_out_data && !i_out_sof;
+  assign desc_leaving = desc_active && i_out_data && !i_out_sof;
 
   assert property (field_step == (desc_leaving && line_first_widx == corr_last_widx));
   assert property (origin_step == (desc_leaving && desc_ipv6 && line_first_widx == origin_last_widx));
@@ -390,8 +419,11 @@ module agr_csum
   // the early lane copy matches the descriptor at the trailer
   assert property (trailer_step |-> trailer_lane_r == i_desc.csum_off[2:0]);
 
-  // one step a cycle, each once a frame
+  assert property (total_ones == (total == '1));
+
+  // one step a cycle, each once a frame, and a picked step never meets another
   assert property ($onehot0({field_step, origin_step, new_step_r, trailer_step}));
+  assert property ($onehot0({field_pick, origin_pick, new_step_r, trailer_pick}));
   assert property (field_step |=> !field_step ##1 !field_step);
   assert property (trailer_step |=> !trailer_step);
 

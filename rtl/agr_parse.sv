@@ -279,7 +279,9 @@ module agr_parse
   assign udp_port_field = {pick(window, UDP_PORT_OFFSET), pick(window, UDP_PORT_OFFSET + 1)};
   assign udp_length_field = {pick(window, UDP_LENGTH_OFFSET), pick(window, UDP_LENGTH_OFFSET + 1)};
   assign udp_csum_field = {pick(window, UDP_CSUM_OFFSET), pick(window, UDP_CSUM_OFFSET + 1)};
-  assign udp_length = length_here ? udp_length_field : seq_id_r;
+  // The length word always comes ahead of the deciding word, since the
+  // pointer sits in lane 2 or 6, so the decision reads the kept length.
+  assign udp_length = seq_id_r;
 
   assign ptp_state = udp_state || (state_r == ST_L2) || (eth_final && (ether_type == ETH_PTP));
   assign tag_state = (ptp_state || (state_r == ST_TAG)) && i_data;
@@ -414,7 +416,7 @@ module agr_parse
           reject = 1'b1;
         end
         if (length_here) begin
-          seq_id_nxt = udp_length;
+          seq_id_nxt = udp_length_field;
         end
         if (csum_here && (state_r == ST_UDP4)) begin
           csum_zero_nxt = (udp_csum_field == '0);
@@ -599,6 +601,10 @@ module agr_parse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eth_final |-> in_word(
       hits, ptp_upper, 0
   ));
+
+  // the UDP length is kept before the deciding word
+  a_length_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(length_here && decide));
 
   // the decision needs messageType in the same or an earlier word
   a_decide_after_type :
