@@ -158,6 +158,7 @@ module agr_csum
   logic  new_step_r;
   logic  write_r;
   logic  split_r;
+  logic  sum_en;
   word_t sum_r;
   word_t sum_nxt;
 
@@ -186,9 +187,10 @@ module agr_csum
   // slots of the byte ahead of the PTP header and of originTimestamp, kept a
   // cycle like the positions
   always_ff @(posedge i_clk) begin
-    head_slot   <= i_desc.ptp_off[2:1] - slot_t'(1);
-    origin_slot <= i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2);
+    head_slot <= i_desc.ptp_off[2:1] - slot_t'(1);
   end
+
+  assign origin_slot = head_slot + slot_t'(PTP_ORIGIN / 2 + 1);
 
   // The steps are picked on the data word ahead of each one and kept, since
   // the descriptor comes through the hand-off select of the editor, too late
@@ -351,11 +353,12 @@ module agr_csum
   // ==========================================================================
   // The IPv4 checksum is sent inverted, a computed zero as all ones. The
   // trailer is sent inverted.
+  assign sum_en = old_step || new_step_r || trailer_step;
+
   always_comb begin
-    sum_nxt = sum_r;
+    sum_nxt = inverted;
     if (old_step || (new_step_r && is_ipv6)) sum_nxt = total;
-    else if (new_step_r) sum_nxt = total_ones ? '1 : inverted;
-    else if (trailer_step) sum_nxt = inverted;
+    else if (new_step_r && total_ones) sum_nxt = '1;
   end
 
   // A scheduled write is dropped as soon as R5 leaves the frame data, so a
@@ -373,9 +376,17 @@ module agr_csum
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    sum_r <= sum_nxt;
-  end
+  // The sum is a data bank. It is read only at the steps after the field
+  // step of a frame, which loads it first.
+  agr_bank #(
+      .WIDTH(WORD_W)
+  ) u_sum_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (sum_en),
+      .i_d    (sum_nxt),
+      .o_q    (sum_r)
+  );
 
   assign o_csum_write = write_r && i_out_data && !i_cancel;
   assign o_csum_value = sum_r;

@@ -118,6 +118,10 @@ module agr_parse
   logic                        trailer_nxt;
   logic                        malformed_r;
   logic                        malformed_nxt;
+  logic                        type_load;
+  logic                        domain_load;
+  logic                        seq_load;
+  logic                        offsets_load;
 
   // ==========================================================================
   // Word decode
@@ -316,14 +320,18 @@ module agr_parse
   always_comb begin
     state_nxt     = state_r;
     cls_nxt       = cls_r;
-    msg_type_nxt  = msg_type_r;
-    domain_nxt    = domain_r;
+    msg_type_nxt  = '0;
+    domain_nxt    = '0;
     two_step_nxt  = two_step_r;
-    seq_id_nxt    = seq_id_r;
-    csum_off_nxt  = csum_off_r;
+    seq_id_nxt    = '0;
+    csum_off_nxt  = '0;
     csum_zero_nxt = csum_zero_r;
-    trailer_nxt   = trailer_r;
-    malformed_nxt = malformed_r;
+    trailer_nxt   = 1'b0;
+    malformed_nxt = 1'b0;
+    type_load     = 1'b0;
+    domain_load   = 1'b0;
+    seq_load      = 1'b0;
+    offsets_load  = 1'b0;
     step          = '0;
     reject        = 1'b0;
 
@@ -346,6 +354,7 @@ module agr_parse
               ETH_IPV4: begin
                 state_nxt = ST_IPV4;
                 msg_type_nxt = ptp_view[0][3:0];
+                type_load = 1'b1;
                 reject = (ptp_view[0][7:4] != IPV4_VERSION) || (ptp_view[0][3:0] < IPV4_IHL_MIN);
               end
               ETH_IPV6: begin
@@ -417,6 +426,7 @@ module agr_parse
         end
         if (length_here) begin
           seq_id_nxt = udp_length_field;
+          seq_load   = 1'b1;
         end
         if (csum_here && (state_r == ST_UDP4)) begin
           csum_zero_nxt = (udp_csum_field == '0);
@@ -429,6 +439,7 @@ module agr_parse
         end else if (seq_here) begin
           state_nxt  = ST_DONE;
           seq_id_nxt = seq_field;
+          seq_load   = 1'b1;
         end
       end
 
@@ -439,6 +450,7 @@ module agr_parse
     // messageType and versionPTP
     if (first_here) begin
       msg_type_nxt = ptp_view[PTP_TYPE][3:0];
+      type_load    = 1'b1;
       if (first_bad) begin
         reject = 1'b1;
       end
@@ -448,6 +460,8 @@ module agr_parse
     if (decide) begin
       state_nxt = ST_TAG;
       seq_id_nxt = '0;
+      seq_load = 1'b1;
+      offsets_load = 1'b1;
       malformed_nxt = (SUM_W'(msg_length) < PTP_LENGTH_MIN) ||
           (udp_state && (SUM_W'(udp_length) < SUM_W'(msg_length) + UDP_HEADER_BYTES));
       trailer_nxt   = (state_r == ST_UDP6) && trailer_fits &&
@@ -472,7 +486,8 @@ module agr_parse
 
     // domainNumber and twoStepFlag can share the deciding word
     if (tag_state && in_word(hits, ptp_upper, PTP_DOMAIN)) begin
-      domain_nxt = ptp_view[PTP_DOMAIN];
+      domain_nxt  = ptp_view[PTP_DOMAIN];
+      domain_load = 1'b1;
     end
     if (tag_state && in_word(hits, ptp_upper, PTP_FLAGS)) begin
       two_step_nxt = ptp_view[PTP_FLAGS][TWO_STEP_BIT];
@@ -503,6 +518,10 @@ module agr_parse
       csum_zero_nxt = 1'b0;
       trailer_nxt   = 1'b0;
       malformed_nxt = 1'b0;
+      type_load     = 1'b1;
+      domain_load   = 1'b1;
+      seq_load      = 1'b1;
+      offsets_load  = 1'b1;
     end
   end
 
@@ -510,29 +529,60 @@ module agr_parse
     if (!i_rst_n) begin
       state_r     <= ST_IDLE;
       cls_r       <= CLASS_NONE;
-      msg_type_r  <= '0;
-      domain_r    <= '0;
       two_step_r  <= 1'b0;
-      seq_id_r    <= '0;
       pointer_r   <= POINTER_LANE0;
-      csum_off_r  <= '0;
       csum_zero_r <= 1'b0;
-      trailer_r   <= 1'b0;
-      malformed_r <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       cls_r       <= cls_nxt;
-      msg_type_r  <= msg_type_nxt;
-      domain_r    <= domain_nxt;
       two_step_r  <= two_step_nxt;
-      seq_id_r    <= seq_id_nxt;
       pointer_r   <= pointer_nxt;
-      csum_off_r  <= csum_off_nxt;
       csum_zero_r <= csum_zero_nxt;
-      trailer_r   <= trailer_nxt;
-      malformed_r <= malformed_nxt;
     end
   end
+
+  // Descriptor fields are data banks. Every one of them is loaded at the
+  // start of a frame, and the class and state, which reset clears, tell
+  // whether they are valid.
+  agr_bank #(
+      .WIDTH(4)
+  ) u_type_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (type_load),
+      .i_d    (msg_type_nxt),
+      .o_q    (msg_type_r)
+  );
+
+  agr_bank #(
+      .WIDTH(8)
+  ) u_domain_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (domain_load),
+      .i_d    (domain_nxt),
+      .o_q    (domain_r)
+  );
+
+  agr_bank #(
+      .WIDTH(16)
+  ) u_seq_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (seq_load),
+      .i_d    (seq_id_nxt),
+      .o_q    (seq_id_r)
+  );
+
+  agr_bank #(
+      .WIDTH(LOFF_W + 2)
+  ) u_offsets_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (offsets_load),
+      .i_d    ({csum_off_nxt, trailer_nxt, malformed_nxt}),
+      .o_q    ({csum_off_r, trailer_r, malformed_r})
+  );
 
   // ==========================================================================
   // Outputs

@@ -40,20 +40,16 @@ module agr_tscalc
 
   // An add into the operand covers its low half and keeps the carry. The
   // high half takes the carry a cycle later, so no carry runs through 64
-  // bits and the late latency and hint meet a 32-bit add only.
+  // bits.
   localparam int HALF_OP_W = CORR_W / 2;
+  localparam int QUARTER_W = HALF_OP_W / 2;
 
-  logic                 carry_r;
-  logic [HALF_OP_W-1:0] high_carried;
+  typedef logic [HALF_OP_W-1:0] half_t;
 
-  assign high_carried = carry_r ? operand_r[CORR_W-1:HALF_OP_W] + 1'b1 :
-      operand_r[CORR_W-1:HALF_OP_W];
-
-  always_ff @(posedge i_clk) begin
-    if (i_sample) begin
-      epoch_r <= i_epoch;
-    end
-  end
+  // The ingress hint reaches the operand late in the cycle of its start, so
+  // it meets 16-bit adds only: the upper half is built for both carries in
+  // and kept apart from the lower half.
+  typedef logic [QUARTER_W:0] quarter_sum_t;
 
   // ==========================================================================
   // Stage flags
@@ -77,51 +73,85 @@ module agr_tscalc
     end
   end
 
-  // The hint is registered with no logic ahead of it, because it arrives
-  // from the PCS late in its cycle.
-  hint_t hint_r;
-
+  // Every operand register below is a data bank. Its readers wait for the
+  // stage flags or the editor's frame state, which reset clears.
   if (INGRESS) begin : g_ingress
     // ========================================================================
     // Ingress operand
     // ========================================================================
-    // F - L at the sample, then - H. Each low-half difference keeps its
-    // carry (no borrow), and the high half takes it less one a cycle later.
-    // The two differences stay apart, because one shared add would take the
-    // late start decode through its input select.
-    (* keep *)logic [HALF_OP_W:0] latency_low;
-    (* keep *)logic [HALF_OP_W:0] hint_low;
+    // F - L - H at the sample into the low half, as F + ~L + ~H + 2 through
+    // one carry-save stage. Both carries out (no borrow) are kept, and the
+    // high half takes them less two a cycle later.
+    half_t                      latency_inverted;
+    half_t                      hint_inverted;
+    half_t                      partial_sum;
+    half_t                      partial_carry;
+    half_t                      carry_word;
+    logic         [HALF_OP_W:0] low_sum;
+    logic         [        1:0] carries_r;
+    half_t                      borrow;
 
-    assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + {1'b0, ~HALF_OP_W'(i_latency)} + 1'b1;
-    assign hint_low = {1'b0, operand_r[HALF_OP_W-1:0]} + {1'b0, ~hint_r} + 1'b1;
+    (* keep *)quarter_sum_t               sum_lower;
+    (* keep *)quarter_sum_t               sum_upper;
+    (* keep *)quarter_sum_t               sum_upper_carried;
 
-    always_ff @(posedge i_clk) begin
-      if (i_sample) begin
-        hint_r <= i_hint;
-      end
-    end
+    assign latency_inverted = ~HALF_OP_W'(i_latency);
+    assign hint_inverted = ~i_hint;
+    assign partial_sum = i_corr_time[HALF_OP_W-1:0] ^ latency_inverted ^ hint_inverted;
+    assign partial_carry    = (i_corr_time[HALF_OP_W-1:0] & latency_inverted) |
+        (i_corr_time[HALF_OP_W-1:0] & hint_inverted) | (latency_inverted & hint_inverted);
 
-    always_ff @(posedge i_clk) begin
-      if (i_sample) begin
-        operand_r <= {i_corr_time[CORR_W-1:HALF_OP_W], latency_low[HALF_OP_W-1:0]};
-        carry_r   <= latency_low[HALF_OP_W];
-      end else if (hint_step_r) begin
-        operand_r <= {high_carried - 1'b1, hint_low[HALF_OP_W-1:0]};
-        carry_r   <= hint_low[HALF_OP_W];
-      end else if (acc_step_r) begin
-        operand_r[CORR_W-1:HALF_OP_W] <= high_carried - 1'b1;
-      end
-    end
+    // one of the two ones enters below the shifted carries, the other as the
+    // carry in
+    assign carry_word = {partial_carry[HALF_OP_W-2:0], 1'b1};
+
+    assign sum_lower = quarter_sum_t'(partial_sum[QUARTER_W-1:0]) +
+        quarter_sum_t'(carry_word[QUARTER_W-1:0]) + 1'b1;
+    assign sum_upper = quarter_sum_t'(partial_sum[HALF_OP_W-1:QUARTER_W]) +
+        quarter_sum_t'(carry_word[HALF_OP_W-1:QUARTER_W]);
+    assign sum_upper_carried = quarter_sum_t'(partial_sum[HALF_OP_W-1:QUARTER_W]) +
+        quarter_sum_t'(carry_word[HALF_OP_W-1:QUARTER_W]) + 1'b1;
+    assign low_sum = {
+      sum_lower[QUARTER_W] ? sum_upper_carried : sum_upper, sum_lower[QUARTER_W-1:0]
+    };
+
+    // sample values
+    agr_bank #(
+        .WIDTH(HALF_OP_W + 2 + EPOCH_W)
+    ) u_sample_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample),
+        .i_d    ({partial_carry[HALF_OP_W-1], low_sum, i_epoch}),
+        .o_q    ({carries_r, operand_r[HALF_OP_W-1:0], epoch_r})
+    );
+
+    // 0 - 2, 1 - 2 or 2 - 2
+    assign borrow = {{(HALF_OP_W - 1) {~&carries_r}}, ^carries_r};
+
+    agr_bank #(
+        .WIDTH(HALF_OP_W)
+    ) u_high_bank (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en(i_sample || hint_step_r),
+        .i_d(i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : operand_r[CORR_W-1:HALF_OP_W] + borrow),
+        .o_q(operand_r[CORR_W-1:HALF_OP_W])
+    );
 
     // The next frame can be sampled while this one still leaves, so the new
     // correctionField has a register of its own.
     corr_t held_r;
 
-    always_ff @(posedge i_clk) begin
-      if (i_corr_load) begin
-        held_r <= i_corr_value;
-      end
-    end
+    agr_bank #(
+        .WIDTH(CORR_W)
+    ) u_held_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_corr_load),
+        .i_d    (i_corr_value),
+        .o_q    (held_r)
+    );
 
     assign o_corr_held = held_r;
     assign o_hint      = '0;
@@ -135,12 +165,15 @@ module agr_tscalc
     logic   [TS_W-1:0] ts_corr_r;
     epoch_t            ts_epoch_r;
 
-    always_ff @(posedge i_clk) begin
-      if (i_keep) begin
-        ts_corr_r  <= operand_r[TS_LSB+:TS_W];
-        ts_epoch_r <= epoch_r;
-      end
-    end
+    agr_bank #(
+        .WIDTH(TS_W + EPOCH_W)
+    ) u_queue_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_keep),
+        .i_d    ({operand_r[TS_LSB+:TS_W], epoch_r}),
+        .o_q    ({ts_corr_r, ts_epoch_r})
+    );
 
     assign o_ts_corr  = CORR_W'(i_older ? ts_corr_r : operand_r[TS_LSB+:TS_W]) << TS_LSB;
     assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
@@ -156,26 +189,75 @@ module agr_tscalc
     // R + L at the sample, complete a cycle later. The hint joins the
     // correction add, and the register then takes the new correctionField,
     // since the next sample comes only after the frame has left.
-    always_ff @(posedge i_clk) begin
-      if (hint_step_r) begin
-        hint_r <= i_hint;
-      end
-    end
+    //
+    // The hint is registered with no logic ahead of it, because it arrives
+    // from the PCS late in its cycle.
+    hint_t               hint_r;
+    logic                carry_r;
+    half_t               high_carried;
+    logic  [HALF_OP_W:0] latency_low;
 
-    logic [HALF_OP_W:0] latency_low;
+    assign high_carried = carry_r ? operand_r[CORR_W-1:HALF_OP_W] + 1'b1 :
+        operand_r[CORR_W-1:HALF_OP_W];
 
     assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + (HALF_OP_W + 1)'(i_latency);
 
-    always_ff @(posedge i_clk) begin
-      if (i_sample) begin
-        operand_r <= {i_corr_time[CORR_W-1:HALF_OP_W], latency_low[HALF_OP_W-1:0]};
-        carry_r   <= latency_low[HALF_OP_W];
-      end else if (hint_step_r) begin
-        operand_r[CORR_W-1:HALF_OP_W] <= high_carried;
-      end else if (i_corr_load) begin
-        operand_r <= i_corr_value;
-      end
-    end
+    agr_bank #(
+        .WIDTH(HINT_W)
+    ) u_hint_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (hint_step_r),
+        .i_d    (i_hint),
+        .o_q    (hint_r)
+    );
+
+    agr_bank #(
+        .WIDTH(EPOCH_W + 1)
+    ) u_sample_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample),
+        .i_d    ({i_epoch, latency_low[HALF_OP_W]}),
+        .o_q    ({epoch_r, carry_r})
+    );
+
+    // A sample cancels the hint step of a runt before it. The correction load
+    // never meets either, so each source is gated by its own strobe.
+    logic  high_take;
+    logic  low_en;
+    half_t low_d;
+    logic  high_en;
+    half_t high_d;
+
+    assign low_en = i_sample || i_corr_load;
+    assign low_d     = ({HALF_OP_W{i_sample}} & latency_low[HALF_OP_W-1:0]) |
+        ({HALF_OP_W{i_corr_load}} & i_corr_value[HALF_OP_W-1:0]);
+    assign high_take = hint_step_r && !i_sample;
+    assign high_en = i_sample || hint_step_r || i_corr_load;
+    assign high_d    = ({HALF_OP_W{i_sample}} & i_corr_time[CORR_W-1:HALF_OP_W]) |
+        ({HALF_OP_W{high_take}} & high_carried) |
+        ({HALF_OP_W{i_corr_load}} & i_corr_value[CORR_W-1:HALF_OP_W]);
+
+    agr_bank #(
+        .WIDTH(HALF_OP_W)
+    ) u_low_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (low_en),
+        .i_d    (low_d),
+        .o_q    (operand_r[HALF_OP_W-1:0])
+    );
+
+    agr_bank #(
+        .WIDTH(HALF_OP_W)
+    ) u_high_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (high_en),
+        .i_d    (high_d),
+        .o_q    (operand_r[CORR_W-1:HALF_OP_W])
+    );
 
     assign o_corr_held = operand_r;
     assign o_hint      = hint_r;
@@ -194,27 +276,43 @@ module agr_tscalc
     logic  [CARRY_W-1:0] round_carry;
     nsec_t               nsec_sum;
     logic  [   NSEC_W:0] nsec_wrap;
+    logic                second_carry;
 
     assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(hint_r)) >> FRAC_HI_W);
     assign nsec_sum = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
     assign nsec_wrap = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) + NSEC_MINUS_SEC;
+    assign second_carry = wrap_step_r && !nsec_wrap[NSEC_W];
 
-    always_ff @(posedge i_clk) begin
-      if (i_sample) begin
-        sec_r   <= i_tod.sec;
-        nsec_r  <= i_tod.nsec;
-        round_r <= HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS;
-      end else if (acc_step_r) begin
-        round_r <= HALF_W'(round_carry);
-      end else if (wrap_step_r) begin
-        if (!nsec_wrap[NSEC_W]) begin
-          sec_r  <= sec_r + 1'b1;
-          nsec_r <= nsec_wrap[NSEC_W-1:0];
-        end else begin
-          nsec_r <= nsec_sum;
-        end
-      end
-    end
+    agr_bank #(
+        .WIDTH(HALF_W)
+    ) u_round_bank (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en(i_sample || acc_step_r),
+        .i_d    (i_sample ? HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS :
+            HALF_W'(round_carry)),
+        .o_q(round_r)
+    );
+
+    agr_bank #(
+        .WIDTH(NSEC_W)
+    ) u_nsec_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample || wrap_step_r),
+        .i_d    (i_sample ? i_tod.nsec : second_carry ? nsec_wrap[NSEC_W-1:0] : nsec_sum),
+        .o_q    (nsec_r)
+    );
+
+    agr_bank #(
+        .WIDTH(SEC_W)
+    ) u_sec_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample || second_carry),
+        .i_d    (i_sample ? i_tod.sec : sec_r + 1'b1),
+        .o_q    (sec_r)
+    );
 
     assign o_tod_op = '{sec: sec_r, nsec: nsec_r};
 

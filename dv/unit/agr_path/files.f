@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/agr_pkg.sv
+rtl/agr_clock_gate.sv
+rtl/agr_bank.sv
 rtl/agr_gmii.sv
 rtl/agr_parse.sv
 rtl/agr_csum.sv
