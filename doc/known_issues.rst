@@ -49,32 +49,38 @@ figures are in the README.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed after two attempts at the path. make synth reports 75,880 cells. The eight paths take 53,404,
-       the queue with its mailboxes 7,174, the four followers 5,180, agr_phc 4,002, agr_regs with the four
-       agr_rxcfg 4,449 and agr_event 1,261. The first attempt split agr_edit, accumulated the time operands,
+     - Missed after two attempts at the path. make synth reports 74,151 cells. The eight paths take 51,761,
+       the queue with its mailboxes 7,125, the four followers 5,190, agr_phc 3,978, agr_regs with the four
+       agr_rxcfg 4,415 and agr_event 1,270. The first attempt split agr_edit, accumulated the time operands,
        gave the FCS unit one data matrix and the checksum unit one shared sum (one egress path from 8,836
        to 6,921 cells in make synth-path). The second found no further saving that kept the behaviour and
-       the timing. The queue storage became a latch array (3,574 cells fewer).
+       the timing. The queue storage became a latch array (3,574 cells fewer). The time operands, the
+       descriptor fields and the checksum sum of the path now load through clock-gated data banks (one
+       egress path at 6,753 cells in make synth-path).
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,595 flip-flops and, apart from them, 2,048 latches of the queue
-       storage. The eight paths hold 7,286 (3,488 of them the delay lines and their fill flags), the
-       followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655, the queue 596 and its mailboxes 556.
+     - Missed. make synth reports 11,466 flip-flops and, apart from them, 2,048 latches of the queue
+       storage and 84 latches of the clock gates of the paths. The eight paths hold 7,157 (3,488 of them
+       the delay lines and their fill flags), the followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655,
+       the queue 596 and its mailboxes 556.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed. The synthesis tool's layout estimate meets the clock with 42 ps to spare, on the read of
+     - Missed. The synthesis tool's layout estimate meets the clock with 25 ps to spare, on the read of
        the queue's latch array into o_prdata, which gets half a cycle. By ideal clocks before repair the
-       worst endpoint is at -209 ps, in an egress path into R6. A path built alone (make synth-path) is
-       24 ps short from the input word into R6 and 55 ps short in the checksum sum. No layout has been
-       run, so the slow and fast corners after routing are not known, and hold at the latch array is
-       not timed.
+       worst endpoint is at -251 ps, in the correctionField sum of an egress path into R6. In the same run
+       the input word of an egress path reaches R6 132 ps late, through the editor's check of frame byte
+       63 and the FCS fold. A path built alone (make synth-path) is 29 ps short in the correctionField sum
+       into R6, and the flip-flops of its checksum, parser and FCS units have 221 ps or more to spare. No
+       layout has been run, so the slow and fast corners after routing are not known, and hold at the
+       latch array and at the clock gates is not timed.
    * - Budgets of the blocks (make synth, table in the README)
      - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000
        cells and 120 flip-flops each), agr_phc, agr_regs with agr_rxcfg and the flip-flops of agr_event
-       are over their budgets. Within one path the time operands hold 205 flip-flops on egress and 199 on
-       ingress, where the ingress copy of the new correctionField (64) is kept because the next frame's
-       sample can overwrite the operand before a UDP correction has left R5. Within a follower the
-       counter (64), the coarse synchronizer (36) and the loop and lock registers remain after its second
-       pass (1,229 cells and 228 flip-flops in make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc
-       SYNTH_BLOCKS=agr_tfollow).
+       are over their budgets. Within one path the time operands hold 205 flip-flops on egress (make
+       synth-path) and 167 on ingress (make synth TOP=agr_path SDC=syn/agr_path.sdc SYNTH_PARAMS=INGRESS=1
+       with the SYNTH_BLOCKS of synth-path), where the ingress copy of the new correctionField (64) is
+       kept because the next frame's sample can overwrite the operand before a UDP correction has left
+       R5. Within a follower the counter (64), the coarse synchronizer (36) and the loop and lock
+       registers remain after its second pass (1,229 cells and 228 flip-flops in make synth
+       TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow).
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
      - Met as a signed mean (at most 0.12 ns in make test, tests time_accuracy_a, time_accuracy_b and
        time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. Below 20 ppm
@@ -104,11 +110,15 @@ figures are in the README.
        fields were started and stopped unfinished. The proofs hold only for frames that end with a
        terminate and not at MAX_VLAN 1 or 2. The queue proofs read a flip-flop model of the register file
        in place of the latch array, and the ingress time arithmetic, the tag fields and the mailbox
-       crossing have no proof.
+       crossing have no proof. The path proofs do not elaborate at present, because the units of the path
+       hold agr_bank instances and the proof scripts read no flip-flop model of agr_bank.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
-       uses both waivers. M023 is proved equal to the product without a bound. Every other row of
-       dv/mutants/mutants.csv is caught by its test (make mutants).
+       uses both waivers. M023 was proved equal to the product without a bound. Its proof no longer
+       elaborates, because agr_csum now holds an agr_bank instance and the proof reads no model of it, so
+       make mutants counts M023 as failed. The other rows of agr_csum, agr_parse and agr_tscalc are caught
+       by their tests after the banks (dv/mutants/run.py with their ids), and every other row of
+       dv/mutants/mutants.csv was caught by its test in the last full run of make mutants.
    * - Late lanes of the FCS unit
      - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
        from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
