@@ -82,7 +82,7 @@ module agr_csum
     word_t group_generate;
     word_t group_propagate;
     word_t carries;
-    logic  [$clog2(WORD_W)-1:0] lower;
+    logic [$clog2(WORD_W)-1:0] lower;
     generate_bits   = a & b;
     propagate_bits  = a ^ b;
     group_generate  = generate_bits;
@@ -97,8 +97,11 @@ module agr_csum
         end
       end
     end
-    carries = {group_generate[WORD_W-2:0] | (group_propagate[WORD_W-2:0] &
-        {(WORD_W - 1) {group_generate[WORD_W-1]}}), group_generate[WORD_W-1]};
+    carries = {
+      group_generate[WORD_W-2:0] | (group_propagate[WORD_W-2:0] &
+        {(WORD_W - 1) {group_generate[WORD_W-1]}}),
+      group_generate[WORD_W-1]
+    };
     return propagate_bits ^ carries;
   endfunction
 
@@ -162,8 +165,8 @@ module agr_csum
   word_t sum_r;
   word_t sum_nxt;
 
-  assign desc_ipv4 = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
-  assign desc_ipv6 = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+  assign desc_ipv4   = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
+  assign desc_ipv6   = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
   assign desc_active = (desc_ipv4 || desc_ipv6) && (i_corr_en || i_flags_clr || i_origin_en);
 
   // The class is kept a cycle too, for the same reason.
@@ -210,8 +213,8 @@ module agr_csum
       origin_pick  <= 1'b0;
       trailer_pick <= 1'b0;
     end else begin
-      field_pick   <= field_next;
-      origin_pick  <= origin_next;
+      field_pick <= field_next;
+      origin_pick <= origin_next;
       trailer_pick <= desc_active && desc_ipv6 && ahead &&
           {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD + 1) == trailer_widx;
     end
@@ -230,11 +233,11 @@ module agr_csum
   // ==========================================================================
   // Both fields lie in R2 and R1 at their step, the slots above the key in R2
   // and the rest in R1. originTimestamp also takes the key slot of R2.
-  word_t              old_csum;
-  logic               old_two_step;
-  word_t [SLOTS-1:0]  old_line;
-  word_t              old_extra;
-  word_t              flags_term;
+  word_t             old_csum;
+  logic              old_two_step;
+  word_t [SLOTS-1:0] old_line;
+  word_t             old_extra;
+  word_t             flags_term;
 
   always_comb begin
     old_csum     = slot_word(i_line[LINE_CSUM].data, 0);
@@ -291,23 +294,23 @@ module agr_csum
   // ==========================================================================
   // The steps come one a cycle, so all of them share one tree and one
   // end-around add. The terms of the other steps are zero.
-  logic                  old_step;
-  logic                  line_take;
-  logic                  corr_take;
-  logic                  origin_take;
-  logic  [ ORIGIN_W-1:0] origin_bits;
-  word_t [    TERMS-1:0] terms;
-  pair_t                 level1_a;
-  pair_t                 level1_b;
-  pair_t                 level1_c;
-  pair_t                 level2_a;
-  pair_t                 level2_b;
-  pair_t                 level3;
-  pair_t                 level4;
-  pair_t                 level5;
-  word_t                 total;
-  logic                  total_ones;
-  word_t                 inverted;
+  logic                 old_step;
+  logic                 line_take;
+  logic                 corr_take;
+  logic                 origin_take;
+  logic  [ORIGIN_W-1:0] origin_bits;
+  word_t [   TERMS-1:0] terms;
+  pair_t                level1_a;
+  pair_t                level1_b;
+  pair_t                level1_c;
+  pair_t                level2_a;
+  pair_t                level2_b;
+  pair_t                level3;
+  pair_t                level4;
+  pair_t                level5;
+  word_t                total;
+  logic                 total_ones;
+  word_t                inverted;
 
   assign old_step    = field_step || origin_step;
   assign new_next    = (field_step && is_ipv4) || origin_step;
