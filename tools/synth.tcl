@@ -2,12 +2,12 @@
 # synth.tcl: synthesis of one build with block reports
 # ============================================================================
 # Words: key=value, with list values separated by spaces.
-#   top list sdc out libs dont_use keep params threads
+#   top list sdc out libs dont_use keep params threads stages
 
 # ----------------------------------------------------------------------------
 # Arguments
 # ----------------------------------------------------------------------------
-set options [dict create dont_use {} keep {} params {} threads 1]
+set options [dict create dont_use {} keep {} params {} threads 1 stages {}]
 foreach word $argv {
   set split [string first = $word]
   if {$split < 1} {
@@ -88,7 +88,12 @@ read_sdc [dict get $options sdc]
 # ----------------------------------------------------------------------------
 # Build and reports
 # ----------------------------------------------------------------------------
-synthesize
+# The inner stages guide the equivalence checker, where asked for.
+if {[dict get $options stages] ne ""} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 
 write_netlist $out/$top.v
 report_results > $out/results.txt

@@ -9,6 +9,8 @@ SIM       ?= poppy sim
 VERILATE  ?= poppy verilate
 VERILATOR ?= verilator
 SYNTH     ?= gatesyn
+PNR       ?= laypnr
+LEC       ?= eqcheck
 
 # ----------------------------------------------------------------------------
 # Random start state
@@ -22,6 +24,10 @@ SIM_RANDOM_MODULE    ?= --two-state-module {module}
 # The verilate flow takes Verilator's options and plusargs for the same.
 VERILATE_RANDOM_INIT ?= --x-initial unique --x-assign unique
 VERILATE_RANDOM_RUN  ?= +verilator+rand+reset+2 +verilator+seed+{seed}
+
+# A netlist runs in four states from X, with the timing checks and paths of
+# the cell models off.
+SIM_GATE_OPTIONS     ?= -nospecify
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -40,6 +46,10 @@ elab:
 # Parameters of the top for one build, such as TSQ_DEPTH=8.
 SYNTH_PARAMS ?=
 
+# Folder for the inner stages of synthesis, which guide the equivalence
+# check; empty writes none.
+SYNTH_STAGES ?=
+
 synth:
 	@mkdir -p $(BUILD)/synth
 	@for lib in $(SLOW_LIBS); do \
@@ -47,9 +57,26 @@ synth:
 	done
 	$(SYNTH) tools/synth.tcl top=$(TOP) list=$(RTL_LIST) sdc=$(SDC) \
 	  out=$(BUILD)/synth "libs=$(SLOW_LIBS)" "dont_use=$(DONT_USE)" \
-	  "keep=$(SYNTH_BLOCKS)" "params=$(SYNTH_PARAMS)" threads=$(NPROC) \
+	  "keep=$(SYNTH_BLOCKS)" "params=$(SYNTH_PARAMS)" "stages=$(SYNTH_STAGES)" threads=$(NPROC) \
 	  > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(PYTHON) tools/synth_report.py $(BUILD)/synth/cells.txt --top $(TOP) \
 	  > $(BUILD)/synth/blocks.txt
 	@cat $(BUILD)/synth/blocks.txt $(BUILD)/synth/results.txt
+
+# ----------------------------------------------------------------------------
+# Equivalence check
+# ----------------------------------------------------------------------------
+# The routed NUM_PORTS=1 netlist against its RTL. With the core and receive
+# clocks the job runs without the control rule, so glitches on clocks and
+# clears and the clock crossings are not checked.
+LEC_CLOCKS  ?= i_clk i_rx_clk[0]
+LEC_WALL    ?= 3600
+LEC_THREADS ?= 2
+
+lec: pnr-routed
+	$(PYTHON) tools/lec.py --synth "$(SYNTH)" --check "$(LEC)" --top $(TOP) \
+	  --file-list $(RTL_LIST) $(addprefix --param ,$(PNR_PARAMS)) \
+	  $(addprefix --lib ,$(SLOW_LIBS)) --netlist $(PNR_ROUTED) --stages $(PNR_STAGES) \
+	  $(foreach clock,$(LEC_CLOCKS),--clock '$(clock)') --work $(BUILD)/lec \
+	  --wall $(LEC_WALL) --threads $(LEC_THREADS)
