@@ -11,7 +11,7 @@ PYTHON   ?= python3
 SLANG    ?= slang
 
 .DEFAULT_GOAL := all
-.PHONY: all lint test elab synth synth-path mutants coverage clean
+.PHONY: all lint test elab synth synth-path mutants coverage clean lec
 
 all: lint test elab
 
@@ -108,3 +108,48 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The layout is made of the NUM_PORTS=1 build from the SDC and libraries of
+# make synth, by the stock flow with the router as its OpenROAD.
+PNR_BUILD   := $(BUILD)/pnr
+PNR_PARAMS  := NUM_PORTS=1
+PNR_THREADS ?= 4
+PNR_WORK    := $(abspath $(PNR_BUILD)/flow)
+PNR_NETLIST := $(abspath $(PNR_BUILD)/synth/$(TOP).v)
+PNR_STAGES  := $(abspath $(PNR_BUILD)/stages)
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(TOP)/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(TOP)/base
+PNR_ROUTED  := $(PNR_RESULTS)/6_final.v
+PNR_INPUTS  := $(filter %.sv,$(shell cat $(RTL_LIST) 2>/dev/null)) $(RTL_LIST) $(SDC) \
+               syn/config.mk syn/report_corners.tcl
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+                 FLOW_HOME=$(FLOW_HOME) NUM_CORES=$(PNR_THREADS) \
+                 OPENROAD_EXE=$(shell command -v $(firstword $(PNR))) \
+                 SYNTH_NETLIST_FILES=$(PNR_NETLIST)
+
+.PHONY: pnr pnr-layout pnr-routed pnr-check
+
+pnr:
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-check
+
+# synthesis, then the flow from a clean work folder
+pnr-layout:
+	@command -v $(firstword $(PNR)) > /dev/null || { echo "pnr: the router is not on PATH"; exit 1; }
+	$(MAKE) --no-print-directory synth SYNTH_PARAMS="$(PNR_PARAMS)" SYNTH_BLOCKS= \
+	  SYNTH_STAGES=$(PNR_STAGES) BUILD=$(PNR_BUILD) NPROC=$(PNR_THREADS)
+	rm -rf $(PNR_WORK)
+	$(PNR_FLOW) finish > $(PNR_BUILD)/flow.log 2>&1 || { tail -n 60 $(PNR_BUILD)/flow.log; exit 1; }
+
+pnr-check:
+	$(PYTHON) syn/check_layout.py --reports $(PNR_REPORTS) --corners WC BC
+
+# the routed netlist, made again where the design has changed
+$(PNR_ROUTED): $(PNR_INPUTS)
+	$(MAKE) --no-print-directory pnr-layout
+
+pnr-routed: $(PNR_ROUTED)

@@ -36,8 +36,12 @@ for {set port 0} {$port < $num_ports} {incr port} {
 
 set_clock_uncertainty $clock_margin [all_clocks]
 
-# Every crossing between the core and a receive domain passes a two-flop
-# synchronizer or a held-data handshake, so the domains are timed apart.
+# The core clock and each receive clock are asynchronous. Every crossing
+# passes a synchronizer of two or more flip-flops (agr_sync), whose bits are
+# Gray coded, independent levels or held stable around their change, or a
+# handshake that holds its data until the far side has taken it
+# (agr_sync_hs). No path between the domains is timed, so these groups are
+# the synchronizers' exception and the only one they need.
 set clock_groups [list -group core_clk]
 foreach clock $rx_clocks {
   lappend clock_groups -group $clock
@@ -103,12 +107,21 @@ for {set port 0} {$port < $num_ports} {incr port} {
 }
 
 # ----------------------------------------------------------------------------
-# Register file clock gates
+# Clock gates
 # ----------------------------------------------------------------------------
-# Each row of the queue's register file is clocked through a latch and an AND
-# gate rather than a library gate cell, so the enable at the AND gate gets the
-# setup and hold margin that such a cell would hold itself. The gated clocks
-# follow the core clock through these gates and need no clocks of their own.
-# The enable latches borrow time from the high phase by design and give it
-# back at this check, half a cycle after the enable is launched.
+# Every clock gate (agr_clock_gate, also behind each agr_bank) is a latch and
+# an AND gate, because the library gate cells are on the dont-use list. The
+# enable at the AND gate gets the setup and hold margin below,
+# which a gate cell would hold inside itself. The gated clocks follow their
+# source clock through the AND gates and need no clocks of their own.
 set_clock_gating_check -setup $gate_margin -hold $gate_margin
+
+# ----------------------------------------------------------------------------
+# Queue latch array
+# ----------------------------------------------------------------------------
+# The latch array of agr_ram is timed without an exception. Its row gates run
+# on the inverted clock, so a row's latches are open in the low phase after
+# the write edge and close at the next rising edge, where setup and hold of
+# the write data are checked. A word read in the cycle after its write comes
+# through the open latch, so the half-cycle path from the falling edge to
+# o_prdata and to the queue's registers is a real one and stays timed.
