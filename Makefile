@@ -19,6 +19,7 @@ include tools/tools.mk
 -include dv/top/model/model.mk
 -include dv/top/top.mk
 -include dv/formal/formal.mk
+-include dv/gate/gate.mk
 
 # ----------------------------------------------------------------------------
 # Shipped builds
