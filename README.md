@@ -82,6 +82,10 @@ below.
 | formal | Every proof, with the bounded path proofs at depth 30 (not in CI) |
 | synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
 | synth-path | Synthesis of one egress path alone (not in CI) |
+| pnr | Synthesis and layout of the NUM_PORTS=1 build by the stock OpenROAD flow on ASAP7 from syn/config.mk and the SDC of make synth, checked by syn/check_layout.py at the slow and fast corners (not in CI) |
+| lec | Equivalence check of the routed NUM_PORTS=1 netlist against its RTL, making the layout first where it is missing or out of date (not in CI) |
+| gls | The top-level tests egress_udp4_add and ingress_actions on the default build's synthesized netlist with the ASAP7 cell models (not in CI) |
+| gls-x | The same netlist in four states from X, which must leave reset with every control output known (not in CI) |
 
 The commands of the team tools are kept in tools/, and tools/README.rst says which tool runs each step.
 
