@@ -111,9 +111,12 @@ for {set port 0} {$port < $num_ports} {incr port} {
 # ----------------------------------------------------------------------------
 # Every clock gate (agr_clock_gate, also behind each agr_bank) is a latch and
 # an AND gate, because the library gate cells are on the dont-use list. The
-# enable at the AND gate gets the setup and hold margin below,
-# which a gate cell would hold inside itself. The gated clocks follow their
-# source clock through the AND gates and need no clocks of their own.
+# enable at the AND gate gets the setup and hold margin below, which a gate
+# cell would hold inside itself. The gated clocks follow their source clock
+# through the AND gates and need no clocks of their own. The row gates of the
+# queue take their enable through the latch while it is open and borrow time
+# from that phase by design, so their latches report a slack of zero, and the
+# check at the AND gate bounds the borrowing.
 set_clock_gating_check -setup $gate_margin -hold $gate_margin
 
 # ----------------------------------------------------------------------------
