@@ -841,14 +841,23 @@ Each counter is 32 bits and wraps. Ingress events cross to the core as one toggl
 reset of one side nor the start of traffic creates or loses a count: the core takes a new baseline without
 counting when it leaves reset and while the port's receive domain is in reset.
 
-The counters of one kind form a ring that moves on by one port every core cycle. Each port keeps a pending
-count per kind, and one adder per kind adds it as the port's counter passes. An egress event therefore shows
-in a counter read whose access cycle starts NUM_PORTS + 1 or more core cycles after the cycle of its o_events
-pulse. An ingress event first crosses into the core, which takes at most five core cycles after the receive
-edge that ends its pulse. No count is lost while the events of each egress path are at least three core
-cycles apart and those of each ingress path at least three receive cycles apart. A path gives at most one
-event per frame, and frames of 64 bytes and more are at least nine words apart, so line rate on every path
-is counted exactly.
+The counters are held in a latch array with one row per port and kind. Events collect in a pending count per
+row, and a pointer visits one row per core cycle. It reads the row, adds the row's pending count and writes the
+sum back. A counter read takes the array's read port in its access cycle, and the pointer waits for that cycle.
+A row is therefore visited every 3 × NUM_PORTS cycles, and at least once in every 6 × NUM_PORTS cycles while
+counter reads run back to back.
+
+An egress event shows in a counter read whose access cycle starts 6 × NUM_PORTS + 1 or more core cycles after
+the cycle of its o_events pulse. When no counter read has its access cycle in that time, 3 × NUM_PORTS + 1
+cycles are enough. An ingress event first crosses into the core, which takes at most five core cycles after
+the receive edge that ends its pulse. No count is lost while the events of each egress path are at least
+three core cycles apart and those of each ingress path at least three receive cycles apart. A path gives at
+most one event per frame, and frames of 64 bytes and more are at least nine words apart, so line rate on
+every path is counted exactly.
+
+The array has no reset. The pointer's first pass after a core reset writes every row from zero, and a read of
+a row that the pass has not reached yet returns zero, so events are counted from the first cycle after the
+reset and a counter read needs no wait state.
 
 o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
 writing one. A set event in the same cycle as a clearing write leaves the bit set.

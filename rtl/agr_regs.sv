@@ -94,8 +94,10 @@ module agr_regs
   localparam int SETTLE_W = TOGGLE_STAGES + 1;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
-  localparam int PENDING_W = 3;
-  localparam int SLOT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int COUNTER_ROWS = COUNTER_KINDS * NUM_PORTS;
+  localparam int ROW_W = $clog2(COUNTER_ROWS);
+  // events of both directions in the longest gap between two visits of a row
+  localparam int PENDING_W = $clog2(4 * NUM_PORTS + 2);
   localparam int STATUS_PORTS_W = 8;
 
   // interrupt causes
@@ -184,6 +186,7 @@ module agr_regs
   logic [PORT_W-1:0] counter_port;
   logic [       1:0] counter_kind;
   logic              sel_counter;
+  logic [ ROW_W-1:0] counter_row;
 
   assign sel_counter_window = (addr[REG_ADDR_W-1:COUNTER_WINDOW_LSB] ==
                                ADDR_COUNTER_BASE[REG_ADDR_W-1:COUNTER_WINDOW_LSB]);
@@ -191,6 +194,7 @@ module agr_regs
   assign counter_kind = addr[3:2];
   assign sel_counter        = sel_counter_window && (32'(counter_port) < NUM_PORTS) &&
                               (32'(counter_kind) < COUNTER_KINDS);
+  assign counter_row = ROW_W'(32'(counter_kind) * NUM_PORTS + 32'(counter_port));
 
   // ==========================================================================
   // Registers
@@ -244,23 +248,17 @@ module agr_regs
   logic           [  NUM_PORTS-1:0][2:0] toggle_prev_r;
   logic           [   SETTLE_W-1:0]      settle_r;
 
-  // counters, slot s of a ring holding port (head_r + s) mod NUM_PORTS
+  // counters, row kind * NUM_PORTS + port
   typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [ROW_W-1:0] row_t;
 
-  counter_t [COUNTER_KINDS-1:0][    NUM_PORTS-1:0] ring_r;
-  pending_t [    NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_r;
-  logic     [       SLOT_W-1:0]                    head_r;
+  pending_t [COUNTER_ROWS-1:0] pending_r;
+  row_t                        visit_row_r;
+  logic                        clearing_r;
+  counter_t                    row_value;
 
-  logic                                            busy;
+  logic                        busy;
   assign busy = (commit_state_r != COMMIT_IDLE);
-
-  // slot of the port in the counter rings
-  logic [  SLOT_W:0] slot_gap;
-  logic [SLOT_W-1:0] counter_slot;
-
-  assign slot_gap = (SLOT_W + 1)'(counter_port) - (SLOT_W + 1)'(head_r);
-  assign counter_slot = slot_gap[SLOT_W] ? SLOT_W'(slot_gap + (SLOT_W + 1)'(NUM_PORTS)) :
-                                           SLOT_W'(slot_gap);
 
   // ==========================================================================
   // Refusals and write enable
@@ -327,14 +325,7 @@ module agr_regs
         end else if (sel_event) begin
           read_data = i_event_rdata;
         end else if (sel_counter) begin
-          // selected by compare so that no index runs past the counter array
-          for (int slot = 0; slot < NUM_PORTS; slot++) begin
-            for (int kind = 0; kind < COUNTER_KINDS; kind++) begin
-              if (32'(counter_slot) == slot && 32'(counter_kind) == kind) begin
-                read_data = ring_r[kind][slot];
-              end
-            end
-          end
+          read_data = row_value;
         end else begin
           mapped = 1'b0;
         end
@@ -612,54 +603,130 @@ module agr_regs
     assign rx_hit[p][KIND_ERRORED] = rx_change[0];
   end
 
-  // Events wait in a pending count until their port's counters pass slot 0,
-  // where one adder per kind adds them. A port comes round every NUM_PORTS
-  // cycles, and the pending count covers the events of both directions in
-  // that time.
-  logic [SLOT_W-1:0] head_nxt;
-  pending_t [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_nxt;
-  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_over;
-  counter_t [COUNTER_KINDS-1:0][NUM_PORTS-1:0] ring_nxt;
+  // The counters sit in a latch array. Every cycle a pointer visits one row:
+  // it reads the row, adds the row's pending count and writes the sum back.
+  // A counter read takes the read port in its access cycle, and the visit
+  // waits for that cycle.
+  localparam int BYTE_W = 8;
+  localparam int UPPER_W = COUNTER_W - PENDING_W;
+  localparam int UPPER_BYTES = (UPPER_W + BYTE_W - 1) / BYTE_W;
 
-  assign head_nxt = (32'(head_r) == NUM_PORTS - 1) ? '0 : head_r + 1'b1;
+  logic                        counter_read;
+  logic                        read_next;
+  logic                        read_next_r;
+  row_t                        read_row_r;
+  row_t                        read_row;
+  logic                        visit;
+  logic                        visit_last;
+  logic                        unswept;
+  counter_t                    row_word;
+  pending_t                    visit_pending;
+  logic     [     PENDING_W:0] low_sum;
+  logic     [     UPPER_W-1:0] upper_ones;
+  logic     [ UPPER_BYTES-1:0] byte_ones;
+  logic     [     UPPER_W-1:0] upper_carry;
+  counter_t                    visit_sum;
+  pending_t [COUNTER_ROWS-1:0] pending_nxt;
+  logic     [COUNTER_ROWS-1:0] pending_over;
+
+  // The access cycle of a counter read is known from its setup phase, so
+  // the read port and the visit are steered from registers and the APB
+  // inputs stay off the path through the array and the adder. These
+  // registers follow the bus in reset as well, so an access held through
+  // the reset reads its counter in the first cycle after it.
+  assign read_next    = i_psel & ~i_pwrite & sel_counter & ~(i_penable & i_rst_n);
+  assign counter_read = read_next_r;
+  assign visit        = i_rst_n & ~counter_read;
+  assign visit_last   = (32'(visit_row_r) == COUNTER_ROWS - 1);
+  assign read_row     = counter_read ? read_row_r : visit_row_r;
+
+  always_ff @(posedge i_clk) begin
+    read_next_r <= read_next;
+    read_row_r  <= counter_row;
+  end
+
+  // The array has no reset. The first pass after a core reset clears it: a
+  // row that the pass has not reached reads as zero, and its visit adds the
+  // pending count to zero, so events count from the first cycle.
+  assign unswept   = clearing_r && (read_row >= visit_row_r);
+  assign row_value = unswept ? '0 : row_word;
+
+  // The pending count enters the low bits, and their carry reaches the upper
+  // bits through a lookahead over bytes, so the sum fits the half cycle left
+  // after a row's latches open.
+  assign low_sum   = {1'b0, row_value[PENDING_W-1:0]} + {1'b0, visit_pending};
 
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int k = 0; k < COUNTER_KINDS; k++) begin
-        logic [PENDING_W:0] sum;
-        sum = (32'(head_r) == p) ? '0 : (PENDING_W + 1)'(pending_r[p][k]);
-        sum = sum + (PENDING_W + 1)'(tx_hit[p][k]) + (PENDING_W + 1)'(rx_hit[p][k]);
-        pending_nxt[p][k] = sum[PENDING_W] ? '1 : sum[PENDING_W-1:0];
-        pending_over[p][k] = sum[PENDING_W];
+    for (int i = 0; i < UPPER_W; i++) begin
+      // ones below bit i within its byte
+      upper_ones[i] = 1'b1;
+      for (int j = (i / BYTE_W) * BYTE_W; j < i; j++) begin
+        upper_ones[i] = upper_ones[i] & row_value[PENDING_W+j];
       end
+    end
+    for (int b = 0; b < UPPER_BYTES; b++) begin
+      byte_ones[b] = 1'b1;
+      for (int j = b * BYTE_W; j < (b + 1) * BYTE_W && j < UPPER_W; j++) begin
+        byte_ones[b] = byte_ones[b] & row_value[PENDING_W+j];
+      end
+    end
+    for (int i = 0; i < UPPER_W; i++) begin
+      logic carry;
+      carry = low_sum[PENDING_W] & upper_ones[i];
+      for (int b = 0; b < i / BYTE_W; b++) begin
+        carry = carry & byte_ones[b];
+      end
+      upper_carry[i] = carry;
     end
   end
 
+  assign visit_sum = {row_value[COUNTER_W-1:PENDING_W] ^ upper_carry, low_sum[PENDING_W-1:0]};
+
+  // storage
+  agr_ram #(
+      .WIDTH(COUNTER_W),
+      .DEPTH(COUNTER_ROWS)
+  ) u_counters (
+      .i_clk    (i_clk),
+      .i_wr_en  (visit),
+      .i_wr_addr(visit_row_r),
+      .i_wr_data(visit_sum),
+      .i_rd_addr(read_row),
+      .o_rd_data(row_word)
+  );
+
+  // pending counts, cleared by their visit
   always_comb begin
+    visit_pending = '0;
+    for (int row = 0; row < COUNTER_ROWS; row++) begin
+      if (32'(visit_row_r) == row) begin
+        visit_pending = pending_r[row];
+      end
+    end
     for (int k = 0; k < COUNTER_KINDS; k++) begin
-      pending_t head_pending;
-      head_pending = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (32'(head_r) == p) begin
-          head_pending = pending_r[p][k];
-        end
+        logic [PENDING_W:0] count;
+        int                 row;
+        row               = k * NUM_PORTS + p;
+        count             = (visit && 32'(visit_row_r) == row) ? '0 : {1'b0, pending_r[row]};
+        count             = count + (PENDING_W + 1)'(tx_hit[p][k]) + (PENDING_W + 1)'(rx_hit[p][k]);
+        pending_nxt[row]  = count[PENDING_W-1:0];
+        pending_over[row] = count[PENDING_W];
       end
-      for (int slot = 0; slot < NUM_PORTS - 1; slot++) begin
-        ring_nxt[k][slot] = ring_r[k][slot+1];
-      end
-      ring_nxt[k][NUM_PORTS-1] = ring_r[k][0] + COUNTER_W'(head_pending);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r    <= '0;
-      pending_r <= '0;
-      ring_r    <= '0;
+      visit_row_r <= '0;
+      clearing_r  <= 1'b1;
+      pending_r   <= '0;
     end else begin
-      head_r    <= head_nxt;
       pending_r <= pending_nxt;
-      ring_r    <= ring_nxt;
+      if (visit) begin
+        visit_row_r <= visit_last ? '0 : visit_row_r + 1'b1;
+        clearing_r  <= clearing_r & ~visit_last;
+      end
     end
   end
 
@@ -746,8 +813,13 @@ module agr_regs
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_over == '0);
 
-  a_head_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_r) < NUM_PORTS);
+  a_visit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(visit_row_r) < COUNTER_ROWS);
+
+  // a counter read never meets another in the next cycle, so a visit waits
+  // at most one cycle in two
+  a_read_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_read |=> visit);
 
   for (genvar i = 0; i < IRQ_W; i++) begin : g_irq_checks
     a_irq_hold :

@@ -1,10 +1,11 @@
 // ============================================================================
 // tb_agr_regs.sv: register file, commit and counter testbench
 // ============================================================================
-module tb_agr_regs;
+module tb_agr_regs #(
+    parameter int NUM_PORTS = 4
+);
   import agr_pkg::*;
 
-  localparam int NUM_PORTS = 4;
   localparam int MAX_VLAN = 2;
   localparam int TSQ_DEPTH = 32;
 
@@ -35,6 +36,8 @@ module tb_agr_regs;
   localparam logic [11:0] PHC_INCR_FRAC = 12'h108;
   localparam logic [11:0] TSQ_TAG = 12'h184;
   localparam logic [11:0] CNT_BASE = 12'h400;
+
+  localparam logic [31:0] ALL_READY = 32'((1 << NUM_PORTS) - 1);
 
   localparam int IRQ_COMMIT_DROP = 0;
   localparam int IRQ_ORIGIN_NONZERO = 1;
@@ -303,6 +306,13 @@ module tb_agr_regs;
   // ==========================================================================
   // Bus functional tasks
   // ==========================================================================
+  // core cycle n follows the n-th rising edge
+  int unsigned core_cycle;
+  int unsigned access_cycle;
+
+  initial core_cycle = 0;
+  always @(posedge clk) core_cycle <= core_cycle + 1;
+
   task automatic fail(input string message);
     $fatal(1, "FAIL at %0t: %s", $time, message);
   endtask
@@ -320,11 +330,13 @@ module tb_agr_regs;
     penable = 1'b1;
     #1;
     while (!pready) begin
+      if (rst_n) fail("PREADY low outside core reset");
       @(negedge clk);
       #1;
     end
-    rdata = prdata;
-    err   = pslverr;
+    rdata        = prdata;
+    err          = pslverr;
+    access_cycle = core_cycle;
     @(posedge clk);
     #1;
     psel    = 1'b0;
@@ -559,11 +571,18 @@ module tb_agr_regs;
     end
   end
 
+  // model counts at each rising edge, kept for the bounds of reads in traffic
+  localparam int HISTORY = 256;
+
+  int unsigned count_history[HISTORY][NUM_PORTS][3];
+  int unsigned reset_cycle;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int k = 0; k < 3; k++) expected_count[p][k] = 0;
       end
+      reset_cycle = core_cycle;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic [2:0] bits;
@@ -571,6 +590,7 @@ module tb_agr_regs;
         for (int k = 0; k < 3; k++) expected_count[p][k] += 32'(bits[k]);
       end
     end
+    count_history[(core_cycle+1)%HISTORY] = expected_count;
   end
 
   // An ingress path gives at most one event per frame, so events of one port
@@ -604,17 +624,53 @@ module tb_agr_regs;
     end
   end
 
-  // An event reaches a counter read within NUM_PORTS + 1 core cycles, and an
-  // ingress event first needs up to five core cycles to cross.
-  localparam int COUNT_DELAY = NUM_PORTS + 1;
+  // An egress event shows in a counter read whose access cycle starts
+  // 3 * NUM_PORTS + 1 cycles after the event when no counter read comes in
+  // between, and 6 * NUM_PORTS + 1 cycles after it in every case. An ingress
+  // event first needs up to five core cycles to cross.
+  localparam int COUNT_DELAY_IDLE = 3 * NUM_PORTS + 1;
+  localparam int COUNT_DELAY = 6 * NUM_PORTS + 1;
   localparam int CROSS_CYCLES = 5;
+
+  function automatic logic [11:0] counter_addr(input int port, input int kind);
+    return CNT_BASE + 12'(16 * port + 4 * kind);
+  endfunction
 
   task automatic check_counters();
     repeat (COUNT_DELAY + CROSS_CYCLES) @(negedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int k = 0; k < 3; k++) begin
-        read_check(CNT_BASE + 12'(16 * p + 4 * k), expected_count[p][k]);
+        read_check(counter_addr(p, k), expected_count[p][k]);
       end
+    end
+  endtask
+
+  // A read in traffic returns at least the model count of COUNT_DELAY cycles
+  // and a crossing before its access cycle, and never more than the count at
+  // its access cycle. Counts from before the last core reset are not kept.
+  task automatic read_counter_in_traffic(input int port, input int kind);
+    logic [31:0] value;
+    int unsigned lag;
+    int unsigned low;
+    int unsigned high;
+    read(counter_addr(port, kind), value);
+    high = count_history[access_cycle%HISTORY][port][kind];
+    lag  = COUNT_DELAY + CROSS_CYCLES;
+    low  = 0;
+    if (access_cycle >= reset_cycle + lag + 1) begin
+      low = count_history[(access_cycle-lag)%HISTORY][port][kind];
+    end
+    if (value < low || value > high) begin
+      fail($sformatf(
+           "counter 0x%03x read %0d in cycle %0d, expected %0d to %0d",
+           counter_addr(
+               port, kind
+           ),
+           value,
+           access_cycle,
+           low,
+           high
+           ));
     end
   endtask
 
@@ -787,12 +843,14 @@ module tb_agr_regs;
     read_refused(12'h190);
     read_refused(12'h1D8);
     read_refused(12'h40C);
-    read_refused(12'h440);
     read_refused(12'h47C);
     read_refused(12'h480);
     read_refused(12'hFFC);
     write_refused(12'h018, 32'hFFFF_FFFF, 4'hF);
-    write_refused(12'h440, 32'hFFFF_FFFF, 4'hF);
+    if (NUM_PORTS < 8) begin
+      read_refused(CNT_BASE + 12'(16 * NUM_PORTS));
+      write_refused(CNT_BASE + 12'(16 * NUM_PORTS), 32'hFFFF_FFFF, 4'hF);
+    end
     write_refused(12'h12C, 32'hFFFF_FFFF, 4'hF);
 
     // address bits 1:0 are ignored
@@ -821,13 +879,15 @@ module tb_agr_regs;
     read_refused(TSQ_TAG);
 
     // port numbers beyond the build
-    write_ok(SET_PORT, 32'h4);
-    read_check(SET_PORT, 32'h4);
-    write_refused(SET_COMMIT, 32'h1, 4'hF);
-    read_check(SET_COMMIT, 32'h0);
-    write_ok(SET_PORT, 32'h7);
-    write_refused(SET_COMMIT, 32'h1, 4'hF);
-    read_check(SET_COMMIT, 32'h0);
+    if (NUM_PORTS < 8) begin
+      write_ok(SET_PORT, 32'(NUM_PORTS));
+      read_check(SET_PORT, 32'(NUM_PORTS));
+      write_refused(SET_COMMIT, 32'h1, 4'hF);
+      read_check(SET_COMMIT, 32'h0);
+      write_ok(SET_PORT, 32'h7);
+      write_refused(SET_COMMIT, 32'h1, 4'hF);
+      read_check(SET_COMMIT, 32'h0);
+    end
     check_tx_sets();
     read_check(RX_DROPPED, 32'h0);
   endtask
@@ -931,7 +991,7 @@ module tb_agr_regs;
 
     // a later commit releases the invalid level
     commit_live(1, random_shadow());
-    read_check(PORT_STATUS, 32'h0003_000F);
+    read_check(PORT_STATUS, 32'h0003_0000 | ALL_READY);
     write_ok(IRQ_ENABLE, 32'h0);
   endtask
 
@@ -953,7 +1013,8 @@ module tb_agr_regs;
         rx_clk_en[2] = 1'b0;
       end
     join
-    if (g_rx[2].u_rxcfg.u_cfg_hs.u_req_sync.stage_r !== 2'b01) fail("stopped clock case not reached");
+    if (g_rx[2].u_rxcfg.u_cfg_hs.u_req_sync.stage_r !== 2'b01)
+      fail("stopped clock case not reached");
     wait (cfg_req[2] === 1'b0);
     @(posedge clk);
     #1;
@@ -964,7 +1025,7 @@ module tb_agr_regs;
     check_tx_sets();
     read_check(RX_DROPPED, 32'h4);
     read_check(IRQ_STATUS, 32'h1);
-    read_check(PORT_STATUS, 32'h0003_000F);
+    read_check(PORT_STATUS, 32'h0003_0000 | ALL_READY);
     if (!cfg_invalid[2]) fail("time limit did not set the invalid level");
 
     // new shadow contents, then the clock comes back with the stale request
@@ -981,7 +1042,7 @@ module tb_agr_regs;
 
     // the next commit to the port is acknowledged again
     commit_live(2, random_shadow());
-    read_check(PORT_STATUS, 32'h0007_000F);
+    read_check(PORT_STATUS, 32'h0007_0000 | ALL_READY);
   endtask
 
   task automatic test_irq_causes();
@@ -1049,7 +1110,7 @@ module tb_agr_regs;
     rx_cycles(10);
     check_counters();
     read_check(RX_DROPPED, 32'h1);
-    read_check(PORT_STATUS, 32'h0006_000F);
+    read_check(PORT_STATUS, 32'h0006_0000 | ALL_READY);
     confirmed_ok[0] = 1'b0;
     check_rx_valid(0, 1'b0);
     write_ok(RX_DROPPED, 32'h1);
@@ -1103,28 +1164,126 @@ module tb_agr_regs;
   endtask
 
   // A lone egress event shows in a read whose access cycle starts
-  // COUNT_DELAY edges after the event cycle, at every phase of the rotation.
+  // COUNT_DELAY_IDLE cycles after the event cycle when no counter read comes
+  // in between. When counter reads run back to back from the event cycle on,
+  // it shows in the read whose access cycle starts COUNT_DELAY cycles after
+  // it. Each case runs at many phases of the pointer.
   task automatic test_counter_delay();
     logic [31:0] old_value;
     logic [31:0] new_value;
+    logic [31:0] data;
     logic [11:0] addr;
-    for (int round = 0; round < 2 * NUM_PORTS + 2; round++) begin
+    for (int round = 0; round < 6 * NUM_PORTS + 2; round++) begin
       tx_single_port = random_below(NUM_PORTS);
       tx_single_kind = random_below(3);
-      addr = CNT_BASE + 12'(16 * tx_single_port + 4 * tx_single_kind);
+      addr = counter_addr(tx_single_port, tx_single_kind);
       read(addr, old_value);
-      repeat (round) @(negedge clk);
-      tx_single = 1'b1;
-      do @(posedge clk); while (tx_events[tx_single_port] == '0);
-      #1;
-      tx_single = 1'b0;
-      repeat (COUNT_DELAY - 2) @(negedge clk);
+      repeat (round / 2) @(negedge clk);
+      if (round % 2 == 0) begin
+        tx_single = 1'b1;
+        do @(posedge clk); while (tx_events[tx_single_port] == '0);
+        #1;
+        tx_single = 1'b0;
+        repeat (COUNT_DELAY_IDLE - 2) @(negedge clk);
+      end else begin
+        // the event and the setup phase of the first read share a cycle
+        @(posedge clk);
+        #1;
+        tx_single = 1'b1;
+        fork
+          begin
+            do @(posedge clk); while (tx_events[tx_single_port] == '0);
+            #1;
+            tx_single = 1'b0;
+          end
+          for (int count = 0; count < 3 * NUM_PORTS; count++) begin
+            read(counter_addr(random_below(NUM_PORTS), random_below(3)), data);
+          end
+        join
+      end
       read(addr, new_value);
       if (new_value !== old_value + 32'd1) begin
-        fail($sformatf("counter 0x%03x read %0d, expected %0d", addr, new_value, old_value + 32'd1));
+        fail($sformatf("counter 0x%03x read %0d, expected %0d", addr, new_value, old_value + 32'd1
+             ));
       end
     end
     check_counters();
+  endtask
+
+  // Every path sends events at the shortest spacing while counter reads run
+  // back to back, so a row can wait for its visit in every second cycle.
+  task automatic test_read_load();
+    tx_burst   = 1'b1;
+    rx_burst   = 1'b1;
+    rx_counted = '1;
+    repeat (20 * NUM_PORTS) begin
+      read_counter_in_traffic(random_below(NUM_PORTS), random_below(3));
+    end
+    tx_burst = 1'b0;
+    rx_burst = 1'b0;
+    rx_cycles(10);
+    check_counters();
+  endtask
+
+  // Core reset of the shortest length while every egress path sends events
+  // at the shortest spacing. A counter read waits through the reset and ends
+  // in the first cycle after it, and reads of ID and of every counter follow
+  // back to back. Ingress events pause across the reset and resume in its
+  // first cycle, and the final counts must be exact.
+  task automatic test_short_reset();
+    logic [31:0] rdata;
+    logic        err;
+    time         release_time;
+    time         done_time;
+    int          port;
+    int          kind;
+    tx_burst   = 1'b1;
+    rx_burst   = 1'b1;
+    rx_counted = '1;
+    rx_cycles(60 + seed % 11);
+    port = random_below(NUM_PORTS);
+    kind = random_below(3);
+    fork
+      begin
+        apb(1'b0, counter_addr(port, kind), 32'h0, 4'h0, rdata, err);
+        done_time = $time;
+      end
+      begin
+        @(negedge clk);
+        rst_n      = 1'b0;
+        rx_burst   = 1'b0;
+        rx_counted = '0;
+        repeat (3) @(negedge clk);
+        rst_n        = 1'b1;
+        release_time = $time;
+        @(posedge clk);
+        #1;
+        rx_counted = '1;
+        rx_burst   = 1'b1;
+      end
+    join
+    if (err) fail("counter read after core reset refused");
+    if (done_time - release_time != 64'(CORE_HALF + 1))
+      fail("access did not end in the first cycle");
+    if (rdata > count_history[access_cycle%HISTORY][port][kind])
+      fail($sformatf("counter read %0d in the first cycle after core reset", rdata));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expected_tx[p]  = SETTINGS_RESET;
+      confirmed_ok[p] = 1'b0;
+      pending_ok[p]   = 1'b0;
+    end
+
+    repeat (2) begin
+      read_check(ID, 32'h4147_5231);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int k = 0; k < 3; k++) read_counter_in_traffic(p, k);
+      end
+    end
+    tx_burst = 1'b0;
+    rx_burst = 1'b0;
+    rx_cycles(10);
+    check_counters();
+    check_tx_sets();
   endtask
 
   // a counter read is pending when the core reset ends
@@ -1160,7 +1319,7 @@ module tb_agr_regs;
       if (rx_settings[p] !== SETTINGS_RESET) fail("core reset left ingress settings");
     end
     read_check(RX_DROPPED, 32'h0);
-    read_check(PORT_STATUS, 32'h0000_000F);
+    read_check(PORT_STATUS, ALL_READY);
   endtask
 
   // ==========================================================================
@@ -1216,6 +1375,8 @@ module tb_agr_regs;
     test_counters();
     test_counter_burst();
     test_counter_delay();
+    test_read_load();
+    test_short_reset();
     commit_live(3, random_shadow());
 
     $display("TEST PASSED tb_agr_regs");

@@ -1,0 +1,9 @@
+rtl/agr_pkg.sv
+rtl/agr_sync.sv
+rtl/agr_sync_hs.sv
+rtl/agr_clock_gate.sv
+rtl/agr_ram.sv
+rtl/agr_rxcfg.sv
+rtl/agr_regs.sv
+dv/unit/agr_regs/tb_agr_regs.sv
+dv/unit/agr_regs_p8/tb_agr_regs_p8.sv
