@@ -362,50 +362,122 @@ module agr_regs
   // ==========================================================================
   // Settings shadow and configuration
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_port_r       <= '0;
-      set_tx_latency_r <= '0;
-      set_rx_latency_r <= '0;
-      set_asym_r       <= '0;
-      set_tx_actions_r <= '0;
-      set_rx_actions_r <= '0;
-      irq_enable_r     <= '0;
-      tf_cfg_r         <= TF_CFG_RESET;
-    end else if (write_en) begin
-      if (sel_set_port) begin
-        set_port_r <= i_pwdata[PORT_W-1:0];
-      end
-      if (sel_set_tx_latency) begin
-        set_tx_latency_r <= i_pwdata[LAT_W-1:0];
-      end
-      if (sel_set_rx_latency) begin
-        set_rx_latency_r <= i_pwdata[LAT_W-1:0];
-      end
-      if (sel_set_asymmetry) begin
-        set_asym_r <= i_pwdata[ASYM_W-1:0];
-      end
-      if (sel_set_tx_actions) begin
-        set_tx_actions_r <= i_pwdata[ACTIONS_W-1:0];
-      end
-      if (sel_set_rx_actions) begin
-        set_rx_actions_r <= i_pwdata[ACTIONS_W-1:0];
-      end
-      if (sel_irq_enable) begin
-        irq_enable_r <= i_pwdata[IRQ_W-1:0];
-      end
-      if (sel_tf_gain) begin
-        tf_cfg_r.kp_shift <= i_pwdata[KP_LSB+:SHIFT_W];
-        tf_cfg_r.ki_shift <= i_pwdata[KI_LSB+:SHIFT_W];
-      end
-      if (sel_tf_lock_bound) begin
-        tf_cfg_r.lock_bound <= i_pwdata[LOCK_W-1:0];
-      end
-      if (sel_tf_lock_count) begin
-        tf_cfg_r.lock_count <= i_pwdata[LOCK_W-1:0];
-      end
-    end
-  end
+  // one bank per register, loaded by its write and cleared by the core reset
+
+  agr_bank #(
+      .WIDTH(PORT_W),
+      .RESET(1'b1)
+  ) u_set_port (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_port),
+      .i_d    (i_pwdata[PORT_W-1:0]),
+      .o_q    (set_port_r)
+  );
+
+  agr_bank #(
+      .WIDTH(LAT_W),
+      .RESET(1'b1)
+  ) u_set_tx_latency (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_tx_latency),
+      .i_d    (i_pwdata[LAT_W-1:0]),
+      .o_q    (set_tx_latency_r)
+  );
+
+  agr_bank #(
+      .WIDTH(LAT_W),
+      .RESET(1'b1)
+  ) u_set_rx_latency (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_rx_latency),
+      .i_d    (i_pwdata[LAT_W-1:0]),
+      .o_q    (set_rx_latency_r)
+  );
+
+  agr_bank #(
+      .WIDTH(ASYM_W),
+      .RESET(1'b1)
+  ) u_set_asym (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_asymmetry),
+      .i_d    (i_pwdata[ASYM_W-1:0]),
+      .o_q    (set_asym_r)
+  );
+
+  agr_bank #(
+      .WIDTH(ACTIONS_W),
+      .RESET(1'b1)
+  ) u_set_tx_actions (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_tx_actions),
+      .i_d    (i_pwdata[ACTIONS_W-1:0]),
+      .o_q    (set_tx_actions_r)
+  );
+
+  agr_bank #(
+      .WIDTH(ACTIONS_W),
+      .RESET(1'b1)
+  ) u_set_rx_actions (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_rx_actions),
+      .i_d    (i_pwdata[ACTIONS_W-1:0]),
+      .o_q    (set_rx_actions_r)
+  );
+
+  agr_bank #(
+      .WIDTH(IRQ_W),
+      .RESET(1'b1)
+  ) u_irq_enable (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_irq_enable),
+      .i_d    (i_pwdata[IRQ_W-1:0]),
+      .o_q    (irq_enable_r)
+  );
+
+
+  // follower settings
+  agr_bank #(
+      .WIDTH(2 * SHIFT_W),
+      .RESET(1'b1),
+      .RESET_VALUE({TF_CFG_RESET.kp_shift, TF_CFG_RESET.ki_shift})
+  ) u_tf_gain (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_tf_gain),
+      .i_d    ({i_pwdata[KP_LSB+:SHIFT_W], i_pwdata[KI_LSB+:SHIFT_W]}),
+      .o_q    ({tf_cfg_r.kp_shift, tf_cfg_r.ki_shift})
+  );
+
+  agr_bank #(
+      .WIDTH(LOCK_W),
+      .RESET(1'b1),
+      .RESET_VALUE(TF_CFG_RESET.lock_bound)
+  ) u_tf_lock_bound (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_tf_lock_bound),
+      .i_d    (i_pwdata[LOCK_W-1:0]),
+      .o_q    (tf_cfg_r.lock_bound)
+  );
+
+  agr_bank #(
+      .WIDTH(LOCK_W),
+      .RESET(1'b1),
+      .RESET_VALUE(TF_CFG_RESET.lock_count)
+  ) u_tf_lock_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_tf_lock_count),
+      .i_d    (i_pwdata[LOCK_W-1:0]),
+      .o_q    (tf_cfg_r.lock_count)
+  );
 
   assign o_tf_cfg = tf_cfg_r;
 
@@ -507,21 +579,43 @@ module agr_regs
     end
   end
 
-  // egress sets take the shadow at once, whatever happens to the ingress part
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tx_settings_r <= {NUM_PORTS{SETTINGS_RESET}};
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (go && port_mask[p]) begin
-          tx_settings_r[p] <= '{
-              latency: set_tx_latency_r,
-              asym: set_asym_r,
-              actions: set_tx_actions_r
-          };
-        end
-      end
-    end
+  // Egress sets take the shadow at once, whatever happens to the ingress
+  // part. Only the actions are cleared by the core reset: latency and
+  // asymmetry are read only under an action that a commit loaded with them,
+  // so they keep no reset. Both banks hold the inverted value, because the
+  // inverted outputs of their flip-flops then drive the paths with no
+  // inverter, which saves one cell per bit in synthesis.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_settings
+    logic                      load;
+    logic [     ACTIONS_W-1:0] actions_n;
+    logic [LAT_W + ASYM_W-1:0] timing_n;
+
+    assign load = go & port_mask[p];
+
+    agr_bank #(
+        .WIDTH(ACTIONS_W),
+        .RESET(1'b1),
+        .RESET_VALUE('1)
+    ) u_actions (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (load),
+        .i_d    (~set_tx_actions_r),
+        .o_q    (actions_n)
+    );
+
+    agr_bank #(
+        .WIDTH(LAT_W + ASYM_W)
+    ) u_timing (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (load),
+        .i_d    (~{set_tx_latency_r, set_asym_r}),
+        .o_q    (timing_n)
+    );
+
+    assign tx_settings_r[p].actions = ~actions_n;
+    assign {tx_settings_r[p].latency, tx_settings_r[p].asym} = ~timing_n;
   end
 
   assign o_tx_settings = tx_settings_r;

@@ -393,6 +393,7 @@ module tb_agr_regs #(
 
   shadow_t        shadow;
   path_settings_t expected_tx [NUM_PORTS];
+  logic           tx_loaded   [NUM_PORTS];
   path_settings_t confirmed_rx[NUM_PORTS];
   path_settings_t pending_rx  [NUM_PORTS];
   logic           confirmed_ok[NUM_PORTS];
@@ -439,6 +440,7 @@ module tb_agr_regs #(
     pending_ok[port] = 1'b1;
     write_ok(SET_COMMIT, 32'h1);
     expected_tx[port] = tx_part(shadow);
+    tx_loaded[port]   = 1'b1;
   endtask
 
   task automatic wait_idle(output int reads);
@@ -455,9 +457,12 @@ module tb_agr_regs #(
     repeat (count) @(posedge rx_clk_base);
   endtask
 
+  // The core reset clears the egress actions. Latency and asymmetry are
+  // known only after a commit to the port.
   task automatic check_tx_sets();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (tx_settings[p] !== expected_tx[p]) begin
+      if (tx_settings[p].actions !== expected_tx[p].actions ||
+          (tx_loaded[p] && tx_settings[p] !== expected_tx[p])) begin
         fail($sformatf("egress set %0d is %h, expected %h", p, tx_settings[p], expected_tx[p]));
       end
     end
@@ -981,6 +986,7 @@ module tb_agr_regs #(
     join
     if (err) fail("commit after the receive reset refused");
     expected_tx[1] = tx_part(shadow);
+    tx_loaded[1]   = 1'b1;
     check_tx_sets();
     read_check(SET_COMMIT, 32'h0);
     read_check(RX_DROPPED, 32'h2);
@@ -1227,9 +1233,10 @@ module tb_agr_regs #(
 
   // Core reset of the shortest length while every egress path sends events
   // at the shortest spacing. A counter read waits through the reset and ends
-  // in the first cycle after it, and reads of ID and of every counter follow
-  // back to back. Ingress events pause across the reset and resume in its
-  // first cycle, and the final counts must be exact.
+  // in the first cycle after it, and reads of ID, of every register with a
+  // reset value and of every counter follow back to back. Ingress events
+  // pause across the reset and resume in its first cycle, and the final
+  // counts must be exact. Settings written before the reset must be gone.
   task automatic test_short_reset();
     logic [31:0] rdata;
     logic        err;
@@ -1237,6 +1244,12 @@ module tb_agr_regs #(
     time         done_time;
     int          port;
     int          kind;
+    commit_live(0, random_shadow());
+    write_shadow(1, random_shadow());
+    write_ok(IRQ_ENABLE, 32'h0000_01FF);
+    write_ok(12'h140, 32'h0000_0A03);
+    write_ok(12'h144, 32'h0000_1234);
+    write_ok(12'h148, 32'h0000_FF00);
     tx_burst   = 1'b1;
     rx_burst   = 1'b1;
     rx_counted = '1;
@@ -1269,10 +1282,18 @@ module tb_agr_regs #(
       fail($sformatf("counter read %0d in the first cycle after core reset", rdata));
     for (int p = 0; p < NUM_PORTS; p++) begin
       expected_tx[p]  = SETTINGS_RESET;
+      tx_loaded[p]    = 1'b0;
       confirmed_ok[p] = 1'b0;
       pending_ok[p]   = 1'b0;
     end
 
+    read_check(ID, 32'h4147_5231);
+    foreach (reg_table[i]) begin
+      if (reg_table[i].kind inside {KIND_RW, KIND_ASYM, KIND_COMMIT}) begin
+        read_check(reg_table[i].addr, reg_table[i].reset);
+      end
+    end
+    check_tx_sets();
     repeat (2) begin
       read_check(ID, 32'h4147_5231);
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1309,6 +1330,7 @@ module tb_agr_regs #(
       fail("access did not end in the first cycle");
     for (int p = 0; p < NUM_PORTS; p++) begin
       expected_tx[p]  = SETTINGS_RESET;
+      tx_loaded[p]    = 1'b0;
       confirmed_ok[p] = 1'b0;
       pending_ok[p]   = 1'b0;
     end
@@ -1353,6 +1375,7 @@ module tb_agr_regs #(
     rx_forced_done = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       expected_tx[p]  = SETTINGS_RESET;
+      tx_loaded[p]    = 1'b0;
       confirmed_rx[p] = SETTINGS_RESET;
       pending_rx[p]   = SETTINGS_RESET;
       confirmed_ok[p] = 1'b0;
