@@ -708,7 +708,6 @@ module agr_regs
   logic                        counter_read;
   logic                        read_next;
   logic                        read_next_r;
-  row_t                        read_row_r;
   row_t                        read_row;
   logic                        visit;
   logic                        visit_last;
@@ -724,19 +723,18 @@ module agr_regs
   logic     [COUNTER_ROWS-1:0] pending_over;
 
   // The access cycle of a counter read is known from its setup phase, so
-  // the read port and the visit are steered from registers and the APB
-  // inputs stay off the path through the array and the adder. These
-  // registers follow the bus in reset as well, so an access held through
-  // the reset reads its counter in the first cycle after it.
+  // the choice between the read and the visit comes from a register, which
+  // keeps the access decode off the path through the array and the adder.
+  // The register follows the bus in reset as well, so an access held
+  // through the reset reads its counter in the first cycle after it.
   assign read_next    = i_psel & ~i_pwrite & sel_counter & ~(i_penable & i_rst_n);
   assign counter_read = read_next_r;
   assign visit        = i_rst_n & ~counter_read;
   assign visit_last   = (32'(visit_row_r) == COUNTER_ROWS - 1);
-  assign read_row     = counter_read ? read_row_r : visit_row_r;
+  assign read_row     = counter_read ? counter_row : visit_row_r;
 
   always_ff @(posedge i_clk) begin
     read_next_r <= read_next;
-    read_row_r  <= counter_row;
   end
 
   // The array has no reset. The first pass after a core reset clears it: a
