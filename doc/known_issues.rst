@@ -49,34 +49,33 @@ figures are in the README.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed after two attempts at the path. make synth reports 75,091 cells. The eight paths take 53,635,
-       the queue with its mailboxes 7,149, the four followers 5,177, agr_phc 4,004, agr_regs with the four
-       agr_rxcfg 3,452 and agr_event 1,262. The first attempt split agr_edit, accumulated the time operands,
+     - Missed after two attempts at the path. make synth reports 74,807 cells. The eight paths take 53,426,
+       the queue with its mailboxes 7,118, the four followers 5,160, agr_phc 4,004, agr_regs with the four
+       agr_rxcfg 3,435 and agr_event 1,248. The first attempt split agr_edit, accumulated the time operands,
        gave the FCS unit one data matrix and the checksum unit one shared sum (one egress path from 8,836
        to 6,921 cells in make synth-path). The second found no further saving that kept the behaviour and
        the timing. The queue storage became a latch array (3,574 cells fewer). In agr_regs the counters
-       became a latch array and the settings clock-gated banks, which took agr_regs from 3,448 to 2,452
+       became a latch array and the settings clock-gated banks, which took agr_regs from 3,448 to 2,435
        cells.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,274 flip-flops and, apart from them, 2,462 latches: 2,048 in the
+     - Missed. make synth reports 11,272 flip-flops and, apart from them, 2,462 latches: 2,048 in the
        queue storage, 384 in the counter storage and 30 in clock gates of agr_regs. The eight paths hold
-       7,284 (3,488 of them the delay lines and their fill flags), the followers 912, agr_regs and
-       agr_rxcfg 977, agr_phc 655, the queue 596 and its mailboxes 556.
+       7,286 (3,488 of them the delay lines and their fill flags), the followers 912, agr_regs and
+       agr_rxcfg 973, agr_phc 655, the queue 596 and its mailboxes 556.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed. The synthesis tool's layout estimate meets the clock with 38 ps to spare, on the read of
-       the queue's latch array into o_prdata, which gets half a cycle. By ideal clocks before repair the
-       worst endpoint is at -211 ps, in an egress path into R6. A path built alone (make synth-path) is
-       24 ps short from the input word into R6 and 55 ps short in the checksum sum. No layout has been
-       run, so the slow and fast corners after routing are not known, and hold at the latch array is
-       not timed.
+     - Missed. The synthesis tool's layout estimate meets the clock with 4 ps to spare, in an egress path into
+       R6. By ideal clocks before repair the worst endpoint is at -135 ps, in an egress path into R6. A path
+       built alone (make synth-path) is 24 ps short from the input word into R6 and 55 ps short in the checksum
+       sum. No layout has been run, so the slow and fast corners after routing are not known, and hold at the
+       latch array is not timed.
    * - Budgets of the blocks (make synth, table in the README)
-     - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000
-       cells and 120 flip-flops each), agr_phc and the flip-flops of agr_event are over their budgets. Within one path the time operands hold 205 flip-flops on egress and 199 on
-       ingress, where the ingress copy of the new correctionField (64) is kept because the next frame's
-       sample can overwrite the operand before a UDP correction has left R5. Within a follower the
-       counter (64), the coarse synchronizer (36) and the loop and lock registers remain after its second
-       pass (1,229 cells and 228 flip-flops in make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc
-       SYNTH_BLOCKS=agr_tfollow).
+     - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000 cells
+       and 120 flip-flops each), agr_phc and the flip-flops of agr_event are over their budgets. Within one
+       path the time operands hold 205 flip-flops on egress and 199 on ingress, where the ingress copy of the
+       new correctionField (64) is kept because the next frame's sample can overwrite the operand before a UDP
+       correction has left R5. Within a follower the counter (64), the coarse synchronizer (36) and the loop
+       and lock registers remain after its second pass (1,229 cells and 228 flip-flops in make synth
+       TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow).
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
      - Met as a signed mean (at most 0.12 ns in make test, tests time_accuracy_a, time_accuracy_b and
        time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. Below 20 ppm

@@ -97,9 +97,9 @@ corner with a 2.56 ns clock.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 75,091 (missed) | at most 60,000 | synth |
-| Flip-flops | 11,274, and 2,462 latches of queue and counter storage and their clock gates (missed) | at most 10,000 | synth |
-| Clock | met with 38 ps to spare by the layout estimate, -211 ps by ideal clocks before repair (tenth-of-period margin missed) | 2.56 ns | synth |
+| Cells | 74,807 (missed) | at most 60,000 | synth |
+| Flip-flops | 11,272, and 2,462 latches of queue and counter storage and their clock gates (missed) | at most 10,000 | synth |
+| Clock | met with 4 ps to spare by the layout estimate, -135 ps by ideal clocks before repair (tenth-of-period margin missed) | 2.56 ns | synth |
 | Line and branch coverage | 98.1% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
 | Planted faults | 38 rows: 35 caught by their test, 1 proved equal, 2 waived by reasoning | caught | mutants |
 
@@ -108,15 +108,15 @@ from one run of make synth.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 53,635 | 5,456 | 7,284 |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 7,149 | 700 | 1,152 (and 2,048 latches) |
-| agr_tfollow | 4 | 4,000 | 5,177 | 480 | 912 |
+| agr_path | 8 | 40,000 | 53,426 | 5,456 | 7,286 |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 7,118 | 700 | 1,152 (and 2,048 latches) |
+| agr_tfollow | 4 | 4,000 | 5,160 | 480 | 912 |
 | agr_phc | 1 | 3,000 | 4,004 | 600 | 655 |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,452 | 1,150 | 977 (and 414 latches) |
-| agr_event | 1 | 1,500 | 1,262 | 150 | 186 |
-| agr_top (watches, synchronizers) | 1 | 500 | 412 | 100 | 108 |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,435 | 1,150 | 973 (and 414 latches) |
+| agr_event | 1 | 1,500 | 1,248 | 150 | 186 |
+| agr_top (watches, synchronizers) | 1 | 500 | 416 | 100 | 108 |
 | Margin | | 2,500 | | 1,364 | |
-| Total | | 60,000 | 75,091 | 10,000 | 11,274 |
+| Total | | 60,000 | 74,807 | 10,000 | 11,272 |
 
 Both area targets are missed after two attempts at the path, and doc/known_issues.rst gives the details.
 No layout has been made, so no routed figures exist.
