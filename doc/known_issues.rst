@@ -106,6 +106,10 @@ figures are in the README.
        terminate and not at MAX_VLAN 1 or 2. The queue proofs read a flip-flop model of the register file
        in place of the latch array, and the ingress time arithmetic, the tag fields and the mailbox
        crossing have no proof.
+   * - Counter read latency at the top level
+     - tb_agr_regs checks the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles at four and eight
+       ports. The top-level tests read the counters only after the traffic has settled, so none of them
+       checks the bounds.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023 is proved equal to the product without a bound. Every other row of
