@@ -439,7 +439,6 @@ module agr_regs
       .o_q    (irq_enable_r)
   );
 
-
   // follower settings
   agr_bank #(
       .WIDTH(2 * SHIFT_W),
