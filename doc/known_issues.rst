@@ -114,6 +114,10 @@ figures are in the README.
        in place of the latch array, and the ingress time arithmetic, the tag fields and the mailbox
        crossing have no proof. The path proofs do not elaborate at present, because the units of the path
        hold agr_bank instances and the proof scripts read no flip-flop model of agr_bank.
+   * - Counter read latency at the top level
+     - tb_agr_regs checks the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles at four and eight
+       ports. The top-level tests read the counters only after the traffic has settled, so none of them
+       checks the bounds.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023 was proved equal to the product without a bound. Its proof no longer

@@ -91,11 +91,12 @@ module agr_regs
   localparam int ACK_STAGES = 2;
   localparam int READY_STAGES = 2;
   localparam int TOGGLE_STAGES = READY_STAGES + 1;
-  localparam int SETTLE_W = TOGGLE_STAGES + 1;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
-  localparam int PENDING_W = 3;
-  localparam int SLOT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int COUNTER_ROWS = COUNTER_KINDS * NUM_PORTS;
+  localparam int ROW_W = $clog2(COUNTER_ROWS);
+  // events of both directions in the longest gap between two visits of a row
+  localparam int PENDING_W = $clog2(4 * NUM_PORTS + 2);
   localparam int STATUS_PORTS_W = 8;
 
   // interrupt causes
@@ -184,6 +185,7 @@ module agr_regs
   logic [PORT_W-1:0] counter_port;
   logic [       1:0] counter_kind;
   logic              sel_counter;
+  logic [ ROW_W-1:0] counter_row;
 
   assign sel_counter_window = (addr[REG_ADDR_W-1:COUNTER_WINDOW_LSB] ==
                                ADDR_COUNTER_BASE[REG_ADDR_W-1:COUNTER_WINDOW_LSB]);
@@ -191,6 +193,7 @@ module agr_regs
   assign counter_kind = addr[3:2];
   assign sel_counter        = sel_counter_window && (32'(counter_port) < NUM_PORTS) &&
                               (32'(counter_kind) < COUNTER_KINDS);
+  assign counter_row = ROW_W'(32'(counter_kind) * NUM_PORTS + 32'(counter_port));
 
   // ==========================================================================
   // Registers
@@ -242,25 +245,18 @@ module agr_regs
   logic           [  NUM_PORTS-1:0]      ready_prev_r;
   logic           [  NUM_PORTS-1:0][2:0] toggle_sync;
   logic           [  NUM_PORTS-1:0][2:0] toggle_prev_r;
-  logic           [   SETTLE_W-1:0]      settle_r;
 
-  // counters, slot s of a ring holding port (head_r + s) mod NUM_PORTS
+  // counters, row kind * NUM_PORTS + port
   typedef logic [PENDING_W-1:0] pending_t;
+  typedef logic [ROW_W-1:0] row_t;
 
-  counter_t [COUNTER_KINDS-1:0][    NUM_PORTS-1:0] ring_r;
-  pending_t [    NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_r;
-  logic     [       SLOT_W-1:0]                    head_r;
+  pending_t [COUNTER_ROWS-1:0] pending_r;
+  row_t                        visit_row_r;
+  logic                        clearing_r;
+  counter_t                    row_value;
 
-  logic                                            busy;
+  logic                        busy;
   assign busy = (commit_state_r != COMMIT_IDLE);
-
-  // slot of the port in the counter rings
-  logic [  SLOT_W:0] slot_gap;
-  logic [SLOT_W-1:0] counter_slot;
-
-  assign slot_gap = (SLOT_W + 1)'(counter_port) - (SLOT_W + 1)'(head_r);
-  assign counter_slot = slot_gap[SLOT_W] ? SLOT_W'(slot_gap + (SLOT_W + 1)'(NUM_PORTS)) :
-                                           SLOT_W'(slot_gap);
 
   // ==========================================================================
   // Refusals and write enable
@@ -327,14 +323,7 @@ module agr_regs
         end else if (sel_event) begin
           read_data = i_event_rdata;
         end else if (sel_counter) begin
-          // selected by compare so that no index runs past the counter array
-          for (int slot = 0; slot < NUM_PORTS; slot++) begin
-            for (int kind = 0; kind < COUNTER_KINDS; kind++) begin
-              if (32'(counter_slot) == slot && 32'(counter_kind) == kind) begin
-                read_data = ring_r[kind][slot];
-              end
-            end
-          end
+          read_data = row_value;
         end else begin
           mapped = 1'b0;
         end
@@ -371,50 +360,121 @@ module agr_regs
   // ==========================================================================
   // Settings shadow and configuration
   // ==========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_port_r       <= '0;
-      set_tx_latency_r <= '0;
-      set_rx_latency_r <= '0;
-      set_asym_r       <= '0;
-      set_tx_actions_r <= '0;
-      set_rx_actions_r <= '0;
-      irq_enable_r     <= '0;
-      tf_cfg_r         <= TF_CFG_RESET;
-    end else if (write_en) begin
-      if (sel_set_port) begin
-        set_port_r <= i_pwdata[PORT_W-1:0];
-      end
-      if (sel_set_tx_latency) begin
-        set_tx_latency_r <= i_pwdata[LAT_W-1:0];
-      end
-      if (sel_set_rx_latency) begin
-        set_rx_latency_r <= i_pwdata[LAT_W-1:0];
-      end
-      if (sel_set_asymmetry) begin
-        set_asym_r <= i_pwdata[ASYM_W-1:0];
-      end
-      if (sel_set_tx_actions) begin
-        set_tx_actions_r <= i_pwdata[ACTIONS_W-1:0];
-      end
-      if (sel_set_rx_actions) begin
-        set_rx_actions_r <= i_pwdata[ACTIONS_W-1:0];
-      end
-      if (sel_irq_enable) begin
-        irq_enable_r <= i_pwdata[IRQ_W-1:0];
-      end
-      if (sel_tf_gain) begin
-        tf_cfg_r.kp_shift <= i_pwdata[KP_LSB+:SHIFT_W];
-        tf_cfg_r.ki_shift <= i_pwdata[KI_LSB+:SHIFT_W];
-      end
-      if (sel_tf_lock_bound) begin
-        tf_cfg_r.lock_bound <= i_pwdata[LOCK_W-1:0];
-      end
-      if (sel_tf_lock_count) begin
-        tf_cfg_r.lock_count <= i_pwdata[LOCK_W-1:0];
-      end
-    end
-  end
+  // one bank per register, loaded by its write and cleared by the core reset
+
+  agr_bank #(
+      .WIDTH(PORT_W),
+      .RESET(1'b1)
+  ) u_set_port (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_port),
+      .i_d    (i_pwdata[PORT_W-1:0]),
+      .o_q    (set_port_r)
+  );
+
+  agr_bank #(
+      .WIDTH(LAT_W),
+      .RESET(1'b1)
+  ) u_set_tx_latency (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_tx_latency),
+      .i_d    (i_pwdata[LAT_W-1:0]),
+      .o_q    (set_tx_latency_r)
+  );
+
+  agr_bank #(
+      .WIDTH(LAT_W),
+      .RESET(1'b1)
+  ) u_set_rx_latency (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_rx_latency),
+      .i_d    (i_pwdata[LAT_W-1:0]),
+      .o_q    (set_rx_latency_r)
+  );
+
+  agr_bank #(
+      .WIDTH(ASYM_W),
+      .RESET(1'b1)
+  ) u_set_asym (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_asymmetry),
+      .i_d    (i_pwdata[ASYM_W-1:0]),
+      .o_q    (set_asym_r)
+  );
+
+  agr_bank #(
+      .WIDTH(ACTIONS_W),
+      .RESET(1'b1)
+  ) u_set_tx_actions (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_tx_actions),
+      .i_d    (i_pwdata[ACTIONS_W-1:0]),
+      .o_q    (set_tx_actions_r)
+  );
+
+  agr_bank #(
+      .WIDTH(ACTIONS_W),
+      .RESET(1'b1)
+  ) u_set_rx_actions (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_set_rx_actions),
+      .i_d    (i_pwdata[ACTIONS_W-1:0]),
+      .o_q    (set_rx_actions_r)
+  );
+
+  agr_bank #(
+      .WIDTH(IRQ_W),
+      .RESET(1'b1)
+  ) u_irq_enable (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_irq_enable),
+      .i_d    (i_pwdata[IRQ_W-1:0]),
+      .o_q    (irq_enable_r)
+  );
+
+  // follower settings
+  agr_bank #(
+      .WIDTH(2 * SHIFT_W),
+      .RESET(1'b1),
+      .RESET_VALUE({TF_CFG_RESET.kp_shift, TF_CFG_RESET.ki_shift})
+  ) u_tf_gain (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_tf_gain),
+      .i_d    ({i_pwdata[KP_LSB+:SHIFT_W], i_pwdata[KI_LSB+:SHIFT_W]}),
+      .o_q    ({tf_cfg_r.kp_shift, tf_cfg_r.ki_shift})
+  );
+
+  agr_bank #(
+      .WIDTH(LOCK_W),
+      .RESET(1'b1),
+      .RESET_VALUE(TF_CFG_RESET.lock_bound)
+  ) u_tf_lock_bound (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_tf_lock_bound),
+      .i_d    (i_pwdata[LOCK_W-1:0]),
+      .o_q    (tf_cfg_r.lock_bound)
+  );
+
+  agr_bank #(
+      .WIDTH(LOCK_W),
+      .RESET(1'b1),
+      .RESET_VALUE(TF_CFG_RESET.lock_count)
+  ) u_tf_lock_count (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_en & sel_tf_lock_count),
+      .i_d    (i_pwdata[LOCK_W-1:0]),
+      .o_q    (tf_cfg_r.lock_count)
+  );
 
   assign o_tf_cfg = tf_cfg_r;
 
@@ -516,21 +576,43 @@ module agr_regs
     end
   end
 
-  // egress sets take the shadow at once, whatever happens to the ingress part
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tx_settings_r <= {NUM_PORTS{SETTINGS_RESET}};
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (go && port_mask[p]) begin
-          tx_settings_r[p] <= '{
-              latency: set_tx_latency_r,
-              asym: set_asym_r,
-              actions: set_tx_actions_r
-          };
-        end
-      end
-    end
+  // Egress sets take the shadow at once, whatever happens to the ingress
+  // part. Only the actions are cleared by the core reset: latency and
+  // asymmetry are read only under an action that a commit loaded with them,
+  // so they keep no reset. Both banks hold the inverted value, because the
+  // inverted outputs of their flip-flops then drive the paths with no
+  // inverter, which saves one cell per bit in synthesis.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_settings
+    logic                      load;
+    logic [     ACTIONS_W-1:0] actions_n;
+    logic [LAT_W + ASYM_W-1:0] timing_n;
+
+    assign load = go & port_mask[p];
+
+    agr_bank #(
+        .WIDTH(ACTIONS_W),
+        .RESET(1'b1),
+        .RESET_VALUE('1)
+    ) u_actions (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (load),
+        .i_d    (~set_tx_actions_r),
+        .o_q    (actions_n)
+    );
+
+    agr_bank #(
+        .WIDTH(LAT_W + ASYM_W)
+    ) u_timing (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (load),
+        .i_d    (~{set_tx_latency_r, set_asym_r}),
+        .o_q    (timing_n)
+    );
+
+    assign tx_settings_r[p].actions = ~actions_n;
+    assign {tx_settings_r[p].latency, tx_settings_r[p].asym} = ~timing_n;
   end
 
   assign o_tx_settings = tx_settings_r;
@@ -570,12 +652,15 @@ module agr_regs
   // its ready level for two cycles into the reset and clears the toggles
   // with its fall, so the last events before the reset still count and the
   // jump of the clearing arrives while the ready level is seen low.
+  // The chain and its previous value keep running through a core reset, so
+  // they hold the receive side's toggles by the time the ready level is
+  // seen high again, and need no reset of their own.
   agr_sync #(
       .WIDTH (NUM_PORTS * 3),
       .STAGES(TOGGLE_STAGES)
   ) u_toggle_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(1'b1),
       .i_d    (i_rx_event_toggles),
       .o_q    (toggle_sync)
   );
@@ -583,15 +668,8 @@ module agr_regs
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // The toggle baseline is retaken while the chains refill after a core reset.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settle_r      <= '0;
-      toggle_prev_r <= '0;
-    end else begin
-      settle_r      <= {settle_r[SETTLE_W-2:0], 1'b1};
-      toggle_prev_r <= toggle_sync;
-    end
+    toggle_prev_r <= toggle_sync;
   end
 
   logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] tx_hit;
@@ -600,8 +678,7 @@ module agr_regs
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_hits
     logic [2:0] rx_change;
 
-    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) &
-                       {3{settle_r[SETTLE_W-1] & ready_sync[p]}};
+    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) & {3{ready_sync[p]}};
 
     // toggle bits follow the path_events_t packing
     assign tx_hit[p][KIND_EDITED] = i_tx_events[p].edited;
@@ -612,54 +689,128 @@ module agr_regs
     assign rx_hit[p][KIND_ERRORED] = rx_change[0];
   end
 
-  // Events wait in a pending count until their port's counters pass slot 0,
-  // where one adder per kind adds them. A port comes round every NUM_PORTS
-  // cycles, and the pending count covers the events of both directions in
-  // that time.
-  logic [SLOT_W-1:0] head_nxt;
-  pending_t [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_nxt;
-  logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] pending_over;
-  counter_t [COUNTER_KINDS-1:0][NUM_PORTS-1:0] ring_nxt;
+  // The counters sit in a latch array. Every cycle a pointer visits one row:
+  // it reads the row, adds the row's pending count and writes the sum back.
+  // A counter read takes the read port in its access cycle, and the visit
+  // waits for that cycle.
+  localparam int BYTE_W = 8;
+  localparam int UPPER_W = COUNTER_W - PENDING_W;
+  localparam int UPPER_BYTES = (UPPER_W + BYTE_W - 1) / BYTE_W;
 
-  assign head_nxt = (32'(head_r) == NUM_PORTS - 1) ? '0 : head_r + 1'b1;
+  logic                        counter_read;
+  logic                        read_next;
+  logic                        read_next_r;
+  row_t                        read_row;
+  logic                        visit;
+  logic                        visit_last;
+  logic                        unswept;
+  counter_t                    row_word;
+  pending_t                    visit_pending;
+  logic     [     PENDING_W:0] low_sum;
+  logic     [     UPPER_W-1:0] upper_ones;
+  logic     [ UPPER_BYTES-1:0] byte_ones;
+  logic     [     UPPER_W-1:0] upper_carry;
+  counter_t                    visit_sum;
+  pending_t [COUNTER_ROWS-1:0] pending_nxt;
+  logic     [COUNTER_ROWS-1:0] pending_over;
+
+  // The access cycle of a counter read is known from its setup phase, so
+  // the choice between the read and the visit comes from a register, which
+  // keeps the access decode off the path through the array and the adder.
+  // The register follows the bus in reset as well, so an access held
+  // through the reset reads its counter in the first cycle after it.
+  assign read_next    = i_psel & ~i_pwrite & sel_counter & ~(i_penable & i_rst_n);
+  assign counter_read = read_next_r;
+  assign visit        = i_rst_n & ~counter_read;
+  assign visit_last   = (32'(visit_row_r) == COUNTER_ROWS - 1);
+  assign read_row     = counter_read ? counter_row : visit_row_r;
+
+  always_ff @(posedge i_clk) begin
+    read_next_r <= read_next;
+  end
+
+  // The array has no reset. The first pass after a core reset clears it: a
+  // row that the pass has not reached reads as zero, and its visit adds the
+  // pending count to zero, so events count from the first cycle.
+  assign unswept   = clearing_r && (read_row >= visit_row_r);
+  assign row_value = unswept ? '0 : row_word;
+
+  // The pending count enters the low bits, and their carry reaches the upper
+  // bits through a lookahead over bytes, so the sum fits the half cycle left
+  // after a row's latches open.
+  assign low_sum   = {1'b0, row_value[PENDING_W-1:0]} + {1'b0, visit_pending};
 
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int k = 0; k < COUNTER_KINDS; k++) begin
-        logic [PENDING_W:0] sum;
-        sum = (32'(head_r) == p) ? '0 : (PENDING_W + 1)'(pending_r[p][k]);
-        sum = sum + (PENDING_W + 1)'(tx_hit[p][k]) + (PENDING_W + 1)'(rx_hit[p][k]);
-        pending_nxt[p][k] = sum[PENDING_W] ? '1 : sum[PENDING_W-1:0];
-        pending_over[p][k] = sum[PENDING_W];
+    for (int i = 0; i < UPPER_W; i++) begin
+      // ones below bit i within its byte
+      upper_ones[i] = 1'b1;
+      for (int j = (i / BYTE_W) * BYTE_W; j < i; j++) begin
+        upper_ones[i] = upper_ones[i] & row_value[PENDING_W+j];
       end
+    end
+    for (int b = 0; b < UPPER_BYTES; b++) begin
+      byte_ones[b] = 1'b1;
+      for (int j = b * BYTE_W; j < (b + 1) * BYTE_W && j < UPPER_W; j++) begin
+        byte_ones[b] = byte_ones[b] & row_value[PENDING_W+j];
+      end
+    end
+    for (int i = 0; i < UPPER_W; i++) begin
+      logic carry;
+      carry = low_sum[PENDING_W] & upper_ones[i];
+      for (int b = 0; b < i / BYTE_W; b++) begin
+        carry = carry & byte_ones[b];
+      end
+      upper_carry[i] = carry;
     end
   end
 
+  assign visit_sum = {row_value[COUNTER_W-1:PENDING_W] ^ upper_carry, low_sum[PENDING_W-1:0]};
+
+  // storage
+  agr_ram #(
+      .WIDTH(COUNTER_W),
+      .DEPTH(COUNTER_ROWS)
+  ) u_counters (
+      .i_clk    (i_clk),
+      .i_wr_en  (visit),
+      .i_wr_addr(visit_row_r),
+      .i_wr_data(visit_sum),
+      .i_rd_addr(read_row),
+      .o_rd_data(row_word)
+  );
+
+  // pending counts, cleared by their visit
   always_comb begin
+    visit_pending = '0;
+    for (int row = 0; row < COUNTER_ROWS; row++) begin
+      if (32'(visit_row_r) == row) begin
+        visit_pending = pending_r[row];
+      end
+    end
     for (int k = 0; k < COUNTER_KINDS; k++) begin
-      pending_t head_pending;
-      head_pending = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (32'(head_r) == p) begin
-          head_pending = pending_r[p][k];
-        end
+        logic [PENDING_W:0] count;
+        int                 row;
+        row               = k * NUM_PORTS + p;
+        count             = (visit && 32'(visit_row_r) == row) ? '0 : {1'b0, pending_r[row]};
+        count             = count + (PENDING_W + 1)'(tx_hit[p][k]) + (PENDING_W + 1)'(rx_hit[p][k]);
+        pending_nxt[row]  = count[PENDING_W-1:0];
+        pending_over[row] = count[PENDING_W];
       end
-      for (int slot = 0; slot < NUM_PORTS - 1; slot++) begin
-        ring_nxt[k][slot] = ring_r[k][slot+1];
-      end
-      ring_nxt[k][NUM_PORTS-1] = ring_r[k][0] + COUNTER_W'(head_pending);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r    <= '0;
-      pending_r <= '0;
-      ring_r    <= '0;
+      visit_row_r <= '0;
+      clearing_r  <= 1'b1;
+      pending_r   <= '0;
     end else begin
-      head_r    <= head_nxt;
       pending_r <= pending_nxt;
-      ring_r    <= ring_nxt;
+      if (visit) begin
+        visit_row_r <= visit_last ? '0 : visit_row_r + 1'b1;
+        clearing_r  <= clearing_r & ~visit_last;
+      end
     end
   end
 
@@ -746,8 +897,13 @@ module agr_regs
   a_pending_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_over == '0);
 
-  a_head_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(head_r) < NUM_PORTS);
+  a_visit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(visit_row_r) < COUNTER_ROWS);
+
+  // a counter read never meets another in the next cycle, so a visit waits
+  // at most one cycle in two
+  a_read_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_read |=> visit);
 
   for (genvar i = 0; i < IRQ_W; i++) begin : g_irq_checks
     a_irq_hold :

@@ -75,7 +75,7 @@ below.
 | --- | --- |
 | lint | Verilator -Wall and slang on the default build and at NUM_PORTS 1 and 8, MAX_VLAN 0, TSQ_DEPTH 8 and 64 |
 | test | Unit testbenches in the simulator, the register header check, the model self-test and the top-level tests (also at NUM_PORTS 1 and 8, MAX_VLAN 0 and 1, TSQ_DEPTH 8 and 64) |
-| elab | Synthesis reads the whole design and fails on a latch outside the queue storage and its clock gates, a combinational loop or an undriven or multiply driven net |
+| elab | Synthesis reads the whole design and fails on a latch outside the latch register files and the clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
 | coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test |
 | formal-ci | The unbounded proofs of the path and the queue and the bounded path proofs at depth 20 |
