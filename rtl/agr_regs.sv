@@ -91,6 +91,7 @@ module agr_regs
   localparam int ACK_STAGES = 2;
   localparam int READY_STAGES = 2;
   localparam int TOGGLE_STAGES = READY_STAGES + 1;
+  localparam int SETTLE_W = TOGGLE_STAGES + 1;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
   localparam int COUNTER_ROWS = COUNTER_KINDS * NUM_PORTS;
@@ -245,6 +246,7 @@ module agr_regs
   logic           [  NUM_PORTS-1:0]      ready_prev_r;
   logic           [  NUM_PORTS-1:0][2:0] toggle_sync;
   logic           [  NUM_PORTS-1:0][2:0] toggle_prev_r;
+  logic           [   SETTLE_W-1:0]      settle_r;
 
   // counters, row kind * NUM_PORTS + port
   typedef logic [PENDING_W-1:0] pending_t;
@@ -652,15 +654,12 @@ module agr_regs
   // its ready level for two cycles into the reset and clears the toggles
   // with its fall, so the last events before the reset still count and the
   // jump of the clearing arrives while the ready level is seen low.
-  // The chain and its previous value keep running through a core reset, so
-  // they hold the receive side's toggles by the time the ready level is
-  // seen high again, and need no reset of their own.
   agr_sync #(
       .WIDTH (NUM_PORTS * 3),
       .STAGES(TOGGLE_STAGES)
   ) u_toggle_sync (
       .i_clk  (i_clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(i_rst_n),
       .i_d    (i_rx_event_toggles),
       .o_q    (toggle_sync)
   );
@@ -668,8 +667,15 @@ module agr_regs
   // ==========================================================================
   // Counters
   // ==========================================================================
+  // The toggle baseline is retaken while the chains refill after a core reset.
   always_ff @(posedge i_clk) begin
-    toggle_prev_r <= toggle_sync;
+    if (!i_rst_n) begin
+      settle_r      <= '0;
+      toggle_prev_r <= '0;
+    end else begin
+      settle_r      <= {settle_r[SETTLE_W-2:0], 1'b1};
+      toggle_prev_r <= toggle_sync;
+    end
   end
 
   logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] tx_hit;
@@ -678,7 +684,8 @@ module agr_regs
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_hits
     logic [2:0] rx_change;
 
-    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) & {3{ready_sync[p]}};
+    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) &
+                       {3{settle_r[SETTLE_W-1] & ready_sync[p]}};
 
     // toggle bits follow the path_events_t packing
     assign tx_hit[p][KIND_EDITED] = i_tx_events[p].edited;
