@@ -1100,9 +1100,12 @@ module tb_agr_tsq #(
           time_nsec = 30'd999_999_990 - 30'(pick(0, 8));
           item.residence = longint'(pick(20, 2000)) * 65536;
         end else begin
-          // arrival in the future by up to 100 ns, intake just before the second
+          // Arrival in the future by up to 100 ns, intake just before the
+          // second. The first such round is at least 61 ns ahead, so it
+          // carries whatever the intake wait.
           time_nsec = 30'd999_999_950 - 30'(pick(0, 10));
-          item.residence = -longint'(pick(40, 100)) * 65536 - longint'(pick(0, 65535));
+          item.residence = -longint'(pick((round == 1) ? 61 : 40, 100)) * 65536
+              - longint'(pick(0, 65535));
         end
         rx_items[port].push_back(item);
         rx_wait();
