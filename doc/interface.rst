@@ -560,7 +560,9 @@ follower therefore sends a heartbeat to the core, and the watch holds the follow
 heartbeat stops, until the follower has loaded a snapshot taken after the hold rose.
 
 Every signal between the two domains passes a synchronizer, except the snapshot, which is held while the
-acknowledge is high. The crossings are listed below.
+acknowledge is high, and the settings, which travel in the held data of the port's commit handshake (section
+9.5.6). The core reset level is synchronized once per receive domain, by the port's settings crossing, which
+passes it to the follower and to the queue mailbox. The crossings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -574,7 +576,7 @@ acknowledge is high. The crossings are listed below.
      - 3
      - 0
    * - Core reset level
-     - core to follower
+     - core to the port's settings crossing
      - 2
      - 0 (in reset)
    * - Hold
@@ -585,10 +587,6 @@ acknowledge is high. The crossings are listed below.
      - core to follower
      - 2
      - 1
-   * - Settings (TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT bits 15:8), four bits at a time
-     - core to follower
-     - 2
-     - 0, with the copy at the register reset values
    * - Snapshot request, heartbeat
      - follower to core
      - 2
@@ -721,39 +719,25 @@ first cycle in which RX_LOCKED reads 0 after reading 1. The core reset clears RX
 Settings
 ~~~~~~~~
 
-The follower keeps its own copy of the 26 setting bits it uses: KP_SHIFT, KI_SHIFT and bits 15:8 of
-TF_LOCK_BOUND and of TF_LOCK_COUNT. They are taken in as eight slices of four bits, listed below.
+The follower uses 26 setting bits: KP_SHIFT, KI_SHIFT and bits 15:8 of TF_LOCK_BOUND and of TF_LOCK_COUNT.
+They reach the receive domain together with the port's ingress settings, in the held data of each commit
+(section 10). A write of TF_GAIN, TF_LOCK_BOUND or TF_LOCK_COUNT therefore takes effect at a port at the next
+completed commit to that port, and not before. Those registers cannot be written while SET_COMMIT.BUSY is
+set, so a commit carries the values that they hold when SET_COMMIT.GO is written.
 
-.. list-table::
-   :header-rows: 1
+While the port's ingress settings are valid, the follower uses the values of the last completed commit to
+that port. While they are invalid, it uses the register reset values: KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND
+0x8000 (0.5 ns) and TF_LOCK_COUNT 4096. This covers the time from a receive reset or a core reset to the
+first completed commit after it, and the time from a dropped commit to the next completed one. A copy that
+the core has dropped is therefore not used, apart from the one receive cycle of a late copy (section 10), and
+PORT_STATUS tells software which values a follower uses.
 
-   * - Slice
-     - Bits
-   * - 0, 1
-     - TF_LOCK_COUNT bits 11:8, 15:12
-   * - 2, 3
-     - TF_LOCK_BOUND bits 11:8, 15:12
-   * - 4
-     - KI_SHIFT bits 3:0
-   * - 5
-     - KP_SHIFT bits 2:0, KI_SHIFT bit 4
-   * - 6
-     - 0, 0, KP_SHIFT bits 4:3
-   * - 7
-     - 0
-
-In every receive cycle the next slice in turn enters a two-stage synchronizer, and two cycles later it is
-compared with the same slice of the copy. A slice that differs replaces its part of the copy at the end of
-that cycle. A sweep is the eight compares of slices 0 to 7. The copy is in use from the end of a sweep that
-found no difference until the next difference. While the copy is not in use, the proportional term is 0,
-and the integral term, the lock counter and o_locked keep their values. A slice sampled while a write lands
-can mix old and new bits, but the copy is not used again before a whole sweep has seen every slice settled.
-
-A write that completes at core edge E is therefore in use from the 12th to the 26th receive edge after E on,
-and the copy is out of use for at most 23 receive cycles before that. A write that changes none of the 26
-bits has no effect. The receive reset sets the copy to the register reset values, which are in use from the
-10th edge at which i_rst_n is sampled high. The register reset values are KP_SHIFT 6, KI_SHIFT 14,
-TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+New values are in use from the receive edge at which the port copies the commit, the third or fourth receive
+edge after the core edge that ends the SET_COMMIT write. When the ingress settings were invalid, they come
+into use together with the valid bit. A new bound applies from the next compare of the filtered error, new
+gains from the next increment and integral update, and a new lock count from the next load of the lock
+counter. The follower keeps its state through the change, so a commit that changes none of the 26 bits has
+no effect on it.
 
 Resets and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -771,10 +755,11 @@ The behaviour of a follower and its watch in the cases below is part of the desi
        4 µs raises the hold, which the first acknowledge after the reset clears. After the reset the follower
        acquires again
    * - Core reset
-     - The watch and agr_phc restart. The follower sees the core reset through its synchronizer, so for up to
-       three receive cycles after the reset is asserted it can still report lock with a time of the counter
-       before the reset. It then returns to WAIT and stays there until the reset has ended. F keeps counting,
-       so the heartbeat continues
+     - The watch and agr_phc restart. The follower sees the core reset through the synchronizer of the
+       port's settings crossing, so for up to three receive cycles after the reset is asserted it can still
+       report lock with a time of the counter before the reset. It then returns to WAIT and stays there until
+       the reset has ended. F keeps counting, so the heartbeat continues. The follower runs on the register
+       reset values of its settings until a commit to the port completes
    * - Load, step or slew of the time of day
      - No effect. The residence counter is never loaded, stepped or slewed
    * - Write to PHC_INCR_NS
@@ -820,19 +805,23 @@ Settings and commit
 
 Per-port settings are written into one shared shadow together with a port number (SET_PORT) and then
 committed. A commit writes the port's egress settings at once and copies its ingress part into the receive
-domain by a request and acknowledge handshake. While a commit is in progress SET_COMMIT.BUSY is set and every
-write to the shadow or to SET_COMMIT is refused with PSLVERR.
+domain by a request and acknowledge handshake. The ingress part holds the ingress latency, the asymmetry, the
+ingress actions and the follower settings of TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT (section 9.5.6). While
+a commit is in progress SET_COMMIT.BUSY is set and every write to the shadow, to the three follower registers
+or to SET_COMMIT is refused with PSLVERR.
 
 The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when the
 handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP interrupt
 cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings invalid until a
-later commit to that port completes, so a request delayed in a stopped receive clock can never make stale or
-foreign settings valid.
+later commit to that port completes. A request that has crossed into the receive domain when its clock stops
+is copied at the first receive edge after the clock resumes, with whatever the shadow then holds. If the
+port's settings were valid before the drop, that copy is valid for the one receive cycle before the invalid
+level is seen, and never after it.
 
 The port's ingress settings have a valid bit. A receive reset, a core reset and a dropped commit clear it, and
 only a completed commit sets it, even when every committed action is pass. While it is clear, every ingress
-candidate of the port gets the error character of section 7.3. Each frame uses the settings that were active
-at its sample cycle.
+candidate of the port gets the error character of section 7.3, and the port's follower runs on the reset
+values of its settings. Each frame uses the settings that were active at its sample cycle.
 
 Counters and interrupts
 =======================
@@ -1372,8 +1361,8 @@ The global registers are listed below.
      - 0
      - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings
 
-The settings shadow and commit registers are listed below. Writes to any of them while SET_COMMIT.BUSY is set
-are refused.
+The settings shadow and commit registers are listed below. Writes to any of them, and to the follower
+registers, while SET_COMMIT.BUSY is set are refused.
 
 .. list-table:: Settings registers
    :header-rows: 1
@@ -1731,7 +1720,8 @@ A PHC write is refused in the cases below:
 
 A SLEW while a slew runs replaces the remainder.
 
-The follower registers are listed below.
+The follower registers are listed below. A write takes effect at a port at the next completed commit to that
+port (section 9.5.6), and a write while SET_COMMIT.BUSY is set is refused.
 
 .. list-table:: Follower registers
    :header-rows: 1
@@ -2091,7 +2081,8 @@ Requests that meet on one register or resource have the outcomes below.
    * - Requests
      - Outcome
    * - Commit in progress and a shadow write
-     - The write is refused with PSLVERR, and the shadow is unchanged
+     - The write is refused with PSLVERR, and the shadow is unchanged. The same holds for TF_GAIN,
+       TF_LOCK_BOUND and TF_LOCK_COUNT
    * - Commit in progress and a second commit
      - Refused with PSLVERR
    * - Commit and a receive reset of that port

@@ -31,6 +31,13 @@ The deviations below are part of the design and are stated in the interface spec
        stop (up to four) and after the core reset is asserted (up to three)
      - The stop or the reset is seen only through synchronizers. A frame that starts in those cycles gets a
        wrong ingress time while the time is valid.
+   * - A commit dropped after its request crossed into a stopped receive clock can show its late copy as
+       valid for one receive cycle
+     - The port copies the shadow at the first receive edge after the clock resumes, with whatever it then
+       holds. When the port's settings were valid before, the invalid level raised by the drop is seen one
+       receive cycle later, so a frame that starts in that cycle uses the late copy, and the follower runs
+       on its follower values for that cycle. Closing the window needs a second copy of the settings or a
+       cycle without valid settings at every commit.
    * - At receive-clock offsets close to zero the ingress time has a static error of up to ±1.28 ns
      - The compare cannot see where the receive edge falls within a core cycle, and without drift that phase
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from
@@ -85,10 +92,11 @@ figures are in the README.
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
        count. A larger TF_LOCK_BOUND is needed with slower gains.
-   * - Follower settings written while locked
-     - The take-up of a TF_GAIN, TF_LOCK_BOUND or TF_LOCK_COUNT write at a running follower is tested only
-       by a simulation outside make test. The slice crossing of those settings has a multiplexer in front
-       of its synchronizer, safe only because a copy is used after a full clean sweep.
+   * - Follower settings committed while locked
+     - tb_agr_tfollow changes the settings of a locked follower at a receive edge, as a commit does, and
+       checks that it stays locked and within the error bound. No top-level test commits new follower
+       settings, so the path from a TF_GAIN write through the commit to a running follower is checked only
+       by the unit testbenches of agr_regs and agr_tfollow, each on its own side.
    * - Cover points of a test plan (make coverage)
      - make coverage measures 98.1% of lines and 98.2% of branches of rtl/ (Verilator's line coverage,
        which counts blocks and branch arms) with no exclusion, against 90%. The project has no written

@@ -174,8 +174,10 @@ module agr_regs
   assign sel_tsq = (addr >= ADDR_TSQ_FIRST) && (addr <= ADDR_TSQ_LAST);
   assign sel_event = (addr >= ADDR_EVENT_FIRST) && (addr <= ADDR_EVENT_LAST);
 
+  // the follower settings travel with each commit, so they lock with the shadow
   assign sel_shadow = sel_set_port | sel_set_tx_latency | sel_set_rx_latency |
-                      sel_set_asymmetry | sel_set_tx_actions | sel_set_rx_actions;
+                      sel_set_asymmetry | sel_set_tx_actions | sel_set_rx_actions |
+                      sel_tf_gain | sel_tf_lock_bound | sel_tf_lock_count;
 
   // counter window, port in bits 6:4 and kind in bits 3:2
   localparam int COUNTER_WINDOW_LSB = 7;
@@ -716,7 +718,7 @@ module agr_regs
 
   a_shadow_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |=> $stable(
-      {set_port_r, o_rx_cfg_data, set_tx_latency_r, set_tx_actions_r}
+      {set_port_r, o_rx_cfg_data, set_tx_latency_r, set_tx_actions_r, tf_cfg_r}
   ));
 
   a_refused_no_effect :

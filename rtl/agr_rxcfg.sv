@@ -10,10 +10,13 @@ module agr_rxcfg
     input  logic                 i_cfg_req,
     input  logic                 i_cfg_invalid,
     input  path_settings_t       i_cfg_data,
+    input  tf_cfg_t              i_tf_cfg,
     output logic                 o_cfg_ack,
     output logic                 o_ready,
+    output logic                 o_core_rst_n,
     output path_settings_t       o_settings,
     output logic                 o_settings_valid,
+    output tf_cfg_t              o_tf_cfg,
     input  path_events_t         i_events,
     output logic           [2:0] o_event_toggles
 );
@@ -71,26 +74,63 @@ module agr_rxcfg
   // ==========================================================================
   // Handshake and settings copy
   // ==========================================================================
-  logic           settings_rst_n;
-  logic           captured;
-  logic           ready_r;
-  logic           valid_r;
-  path_settings_t settings;
+  // The follower takes the bits of TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT
+  // that it uses in the same copy as the path settings.
+  localparam int LOCK_LSB = 8;
+  localparam int LOCK_W = 16 - LOCK_LSB;
+
+  typedef struct packed {
+    logic [4:0]        kp_shift;
+    logic [4:0]        ki_shift;
+    logic [LOCK_W-1:0] lock_bound;
+    logic [LOCK_W-1:0] lock_count;
+  } follow_cfg_t;
+
+  typedef struct packed {
+    path_settings_t path;
+    follow_cfg_t    follow;
+  } rx_cfg_t;
+
+  localparam follow_cfg_t FOLLOW_RESET = '{
+      kp_shift: TF_CFG_RESET.kp_shift,
+      ki_shift: TF_CFG_RESET.ki_shift,
+      lock_bound: TF_CFG_RESET.lock_bound[15:LOCK_LSB],
+      lock_count: TF_CFG_RESET.lock_count[15:LOCK_LSB]
+  };
+
+  localparam rx_cfg_t RX_CFG_RESET = '{path: SETTINGS_RESET, follow: FOLLOW_RESET};
+
+  logic        settings_rst_n;
+  logic        captured;
+  logic        ready_r;
+  logic        valid_r;
+  logic        valid;
+  rx_cfg_t     cfg_in;
+  rx_cfg_t     cfg;
+  follow_cfg_t follow;
 
   assign settings_rst_n = i_rst_n & core_rst_n_sync;
 
+  assign cfg_in.path = i_cfg_data;
+  assign cfg_in.follow = '{
+          kp_shift: i_tf_cfg.kp_shift,
+          ki_shift: i_tf_cfg.ki_shift,
+          lock_bound: i_tf_cfg.lock_bound[15:LOCK_LSB],
+          lock_count: i_tf_cfg.lock_count[15:LOCK_LSB]
+      };
+
   agr_sync_hs #(
-      .WIDTH      ($bits(path_settings_t)),
+      .WIDTH      ($bits(rx_cfg_t)),
       .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(SETTINGS_RESET)
+      .RESET_VALUE(RX_CFG_RESET)
   ) u_cfg_hs (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_data_rst_n(core_rst_n_sync),
       .i_req       (i_cfg_req),
-      .i_data      (i_cfg_data),
+      .i_data      (cfg_in),
       .o_ack       (o_cfg_ack),
-      .o_data      (settings),
+      .o_data      (cfg),
       .o_captured  (captured)
   );
 
@@ -114,9 +154,28 @@ module agr_rxcfg
     end
   end
 
-  assign o_ready          = ready_r;
-  assign o_settings       = settings;
-  assign o_settings_valid = valid_r & ~invalid_sync;
+  assign valid = valid_r & ~invalid_sync;
+
+  // The follower runs on the reset values whenever the copy is not valid,
+  // so a dropped or stale copy never reaches it.
+  assign follow = valid ? cfg.follow : FOLLOW_RESET;
+
+  assign o_ready = ready_r;
+  assign o_core_rst_n = core_rst_n_sync;
+  assign o_settings = cfg.path;
+  assign o_settings_valid = valid;
+
+  always_comb begin
+    o_tf_cfg = '0;
+    o_tf_cfg.kp_shift = follow.kp_shift;
+    o_tf_cfg.ki_shift = follow.ki_shift;
+    o_tf_cfg.lock_bound[15:LOCK_LSB] = follow.lock_bound;
+    o_tf_cfg.lock_count[15:LOCK_LSB] = follow.lock_count;
+  end
+
+  // bits 7:0 of LOCK_BOUND and LOCK_COUNT are not used
+  logic unused_tf_cfg;
+  assign unused_tf_cfg = ^{i_tf_cfg.lock_bound[LOCK_LSB-1:0], i_tf_cfg.lock_count[LOCK_LSB-1:0]};
 
   // ==========================================================================
   // Event toggles
@@ -146,6 +205,9 @@ module agr_rxcfg
 
   a_valid_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
+
+  a_follow_reset_values :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_settings_valid |-> follow == FOLLOW_RESET);
 
   a_reset_length :
   assert property (@(posedge i_clk) $fell(i_rst_n) |=> !i_rst_n [* 4]);

@@ -72,21 +72,11 @@ module agr_tfollow
   // ==========================================================================
   // Crossings from the core
   // ==========================================================================
-  logic core_rst_n_sync;
+  // The core reset level and the settings arrive already in this clock
+  // domain, from the port's settings crossing.
   logic hold_sync;
   logic ack_sync;
   res_gray_t res_gray_sync;
-
-  agr_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_core_rst_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_core_rst_n),
-      .o_q    (core_rst_n_sync)
-  );
 
   // Hold and acknowledge reset high, so that only a level seen after the
   // reset counts, never the reset value itself.
@@ -126,108 +116,22 @@ module agr_tfollow
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Only the settings bits in use cross: the gains, and bits 15:8 of
-  // LOCK_BOUND and LOCK_COUNT. They cross a slice at a time through one
-  // narrow synchronizer, in a sweep over all slices. A slice that differs
-  // from the held copy replaces it, and the copy is used only after a whole
-  // sweep has found no difference. A slice taken while a write lands can
-  // mix old and new bits, so the copy is never used until a later sweep
-  // has seen every slice settled.
   localparam int LOCK_LSB = 8;
   localparam int LOCK_W = 16 - LOCK_LSB;
-  localparam int CFG_W = 2 * SHIFT_W + 2 * LOCK_W;
-  localparam int SLICE_W = 4;
-  localparam int SLICE_INDEX_W = 3;
-  localparam int SLICES = 2 ** SLICE_INDEX_W;
-  localparam int CFG_PAD_W = SLICES * SLICE_W;
 
-  logic [        CFG_W-1:0] cfg_in;
-  logic [    CFG_PAD_W-1:0] cfg_in_pad;
-  logic [    CFG_PAD_W-1:0] cfg_held;
-  // the padding above the settings is never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [    CFG_PAD_W-1:0] cfg_merged;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [        CFG_W-1:0] cfg_r;
-  logic [        CFG_W-1:0] cfg_nxt;
-  logic [SLICE_INDEX_W-1:0] slice_r;
-  logic [SLICE_INDEX_W-1:0] slice_at;
-  logic [      SLICE_W-1:0] slice_in;
-  logic [      SLICE_W-1:0] slice_sync;
-  logic                     slice_diff;
-  logic                     sweep_end;
-  logic                     seen_r;
-  logic                     seen_nxt;
-  logic                     cfg_stable_r;
-  logic                     cfg_stable_nxt;
-  logic                     cfg_stable;
-  logic [      SHIFT_W-1:0] kp_shift;
-  logic [      SHIFT_W-1:0] ki_shift;
-  logic [       LOCK_W-1:0] lock_bound;
-  logic [       LOCK_W-1:0] lock_count;
+  logic [SHIFT_W-1:0] kp_shift;
+  logic [SHIFT_W-1:0] ki_shift;
+  logic [ LOCK_W-1:0] lock_bound;
+  logic [ LOCK_W-1:0] lock_count;
 
-  localparam logic [CFG_W-1:0] CFG_RESET = {
-    TF_CFG_RESET.kp_shift,
-    TF_CFG_RESET.ki_shift,
-    TF_CFG_RESET.lock_bound[15:LOCK_LSB],
-    TF_CFG_RESET.lock_count[15:LOCK_LSB]
-  };
-
-  assign cfg_in = {
-    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[15:LOCK_LSB], i_cfg.lock_count[15:LOCK_LSB]
-  };
+  assign kp_shift   = i_cfg.kp_shift;
+  assign ki_shift   = i_cfg.ki_shift;
+  assign lock_bound = i_cfg.lock_bound[15:LOCK_LSB];
+  assign lock_count = i_cfg.lock_count[15:LOCK_LSB];
 
   // bits 7:0 of LOCK_BOUND and LOCK_COUNT are not used
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg.lock_bound[LOCK_LSB-1:0], i_cfg.lock_count[LOCK_LSB-1:0]};
-
-  // The select is a local register, so only the settings themselves
-  // arrive unrelated to this clock.
-  assign cfg_in_pad = CFG_PAD_W'(cfg_in);
-  assign slice_in   = cfg_in_pad[slice_r*SLICE_W+:SLICE_W];
-
-  agr_sync #(
-      .WIDTH      (SLICE_W),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE('0)
-  ) u_cfg_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (slice_in),
-      .o_q    (slice_sync)
-  );
-
-  // compare with the slice that was selected two cycles ago
-  assign slice_at   = slice_r - SLICE_INDEX_W'(SYNC_STAGES);
-  assign cfg_held   = CFG_PAD_W'(cfg_r);
-  assign slice_diff = slice_sync != cfg_held[slice_at*SLICE_W+:SLICE_W];
-  assign sweep_end  = slice_at == SLICE_INDEX_W'(SLICES - 1);
-
-  always_comb begin
-    cfg_merged = cfg_held;
-    cfg_merged[slice_at*SLICE_W+:SLICE_W] = slice_sync;
-    cfg_nxt = cfg_merged[CFG_W-1:0];
-  end
-
-  assign seen_nxt = ~sweep_end & (seen_r | slice_diff);
-  assign cfg_stable_nxt = ~slice_diff & (sweep_end ? ~seen_r : cfg_stable_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cfg_r        <= CFG_RESET;
-      slice_r      <= '0;
-      seen_r       <= 1'b1;
-      cfg_stable_r <= 1'b0;
-    end else begin
-      cfg_r        <= cfg_nxt;
-      slice_r      <= slice_r + 1'b1;
-      seen_r       <= seen_nxt;
-      cfg_stable_r <= cfg_stable_nxt;
-    end
-  end
-
-  assign cfg_stable = cfg_stable_r;
-  assign {kp_shift, ki_shift, lock_bound, lock_count} = cfg_r;
 
   // ==========================================================================
   // Registers
@@ -245,7 +149,7 @@ module agr_tfollow
   logic [COUNT_W-1:0] count_r, count_nxt;
   logic locked_r, locked_nxt;
 
-  assign ctrl_rst_n = i_rst_n & core_rst_n_sync;
+  assign ctrl_rst_n = i_rst_n & i_core_rst_n;
 
   // the loop runs from the phase set on
   logic loop_run;
@@ -313,18 +217,16 @@ module agr_tfollow
   logic signed [INCR_W-1:0] prop_term;
   logic signed [INTEG_TERM_W-1:0] integ_term;
   logic signed [INTEG_TERM_W+1:0] integ_sum;
-  logic loop_on;
 
   assign kp_used = (kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : kp_shift;
   assign ki_used = (ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : ki_shift;
   assign prop_wide = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
   assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
-  assign loop_on = loop_run && cfg_stable;
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
-  assign prop_term = loop_on ? prop_wide[INCR_W:1] : '0;
+  assign prop_term = loop_run ? prop_wide[INCR_W:1] : '0;
   assign incr_nxt = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
-      + INCR_W'(loop_on & prop_wide[0]);
+      + INCR_W'(loop_run & prop_wide[0]);
 
   assign integ_term = integ_wide[INTEG_TERM_W:1];
   assign integ_sum = (INTEG_TERM_W + 2)'(integ_r) + (INTEG_TERM_W + 2)'(integ_term)
@@ -334,7 +236,7 @@ module agr_tfollow
     integ_nxt = integ_r;
     if (state_r == ST_WAIT) begin
       integ_nxt = '0;
-    end else if (state_r == ST_TRACK && cfg_stable) begin
+    end else if (state_r == ST_TRACK) begin
       if (integ_sum > (INTEG_TERM_W + 2)'($signed({1'b0, {(INTEG_W - 1) {1'b1}}}))) begin
         integ_nxt = {1'b0, {(INTEG_W - 1) {1'b1}}};
       end else if (integ_sum < (INTEG_TERM_W + 2)'($signed({1'b1, {(INTEG_W - 1) {1'b0}}}))) begin
@@ -426,9 +328,6 @@ module agr_tfollow
         count_nxt = lock_start;
         if (hold_sync || slip_r) begin
           state_nxt = ST_WAIT;
-        end else if (!cfg_stable) begin
-          count_nxt  = count_r;
-          locked_nxt = locked_r;
         end else if (in_bound) begin
           count_nxt  = count_r - COUNT_W'(!count_zero);
           locked_nxt = count_zero;
@@ -553,12 +452,6 @@ module agr_tfollow
   assert property (disable iff (!ctrl_rst_n) $rose(locked_r) |-> $past(count_zero && in_bound));
   a_lock_reset :
   assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
-
-  // settings copy used only after a clean sweep
-  a_cfg_change_unused :
-  assert property (disable iff (!i_rst_n) past_valid_r && cfg_r != $past(cfg_r) |-> !cfg_stable_r);
-  a_cfg_use_at_sweep_end :
-  assert property (disable iff (!i_rst_n) $rose(cfg_stable_r) |-> $past(sweep_end && !seen_r));
 
   // counter monotonic modulo wrap, by exactly the increment
   corr_t time_past_r;

@@ -188,6 +188,8 @@ module agr_top
     gmii_word_t                   rx_out;
     path_settings_t               rx_settings;
     logic                         rx_settings_valid;
+    tf_cfg_t                      rx_tf_cfg;
+    logic                         rx_core_rst_n;
     path_events_t                 rx_events;
     corr_t                        rx_time;
     logic                         rx_time_valid;
@@ -253,10 +255,13 @@ module agr_top
         .i_cfg_req       (rx_cfg_req[port]),
         .i_cfg_invalid   (rx_cfg_invalid[port]),
         .i_cfg_data      (rx_cfg_data),
+        .i_tf_cfg        (tf_cfg),
         .o_cfg_ack       (rx_cfg_ack[port]),
         .o_ready         (rx_ready[port]),
+        .o_core_rst_n    (rx_core_rst_n),
         .o_settings      (rx_settings),
         .o_settings_valid(rx_settings_valid),
+        .o_tf_cfg        (rx_tf_cfg),
         .i_events        (rx_events),
         .o_event_toggles (rx_event_toggles[port])
     );
@@ -265,9 +270,9 @@ module agr_top
     agr_tfollow u_tfollow (
         .i_clk       (i_rx_clk[port]),
         .i_rst_n     (i_rx_rst_n[port]),
-        .i_core_rst_n(i_rst_n),
+        .i_core_rst_n(rx_core_rst_n),
         .i_res_gray  (res_gray),
-        .i_cfg       (tf_cfg),
+        .i_cfg       (rx_tf_cfg),
         .i_hold      (hold),
         .o_snap_req  (rx_snap_req),
         .i_snap_ack  (snap_ack[port]),
@@ -330,20 +335,21 @@ module agr_top
     assign rx_epoch = {rx_epoch_gray[1], ^rx_epoch_gray};
 
     agr_tsq_mailbox u_tsq_mailbox (
-        .i_rx_clk  (i_rx_clk[port]),
-        .i_rx_rst_n(i_rx_rst_n[port]),
-        .i_ts_valid(rx_ts_valid),
-        .i_ts_desc (rx_ts_desc),
-        .i_ts_corr (rx_ts_corr),
-        .i_ts_epoch(rx_ts_epoch),
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .o_valid   (tsq_rx_valid[port]),
-        .o_tag     (tsq_rx_tag[port]),
-        .o_corr    (tsq_rx_corr[port]),
-        .o_epoch   (tsq_rx_epoch[port]),
-        .i_take    (tsq_rx_take[port]),
-        .o_drop    (tsq_rx_drop[port])
+        .i_rx_clk       (i_rx_clk[port]),
+        .i_rx_rst_n     (i_rx_rst_n[port]),
+        .i_rx_core_rst_n(rx_core_rst_n),
+        .i_ts_valid     (rx_ts_valid),
+        .i_ts_desc      (rx_ts_desc),
+        .i_ts_corr      (rx_ts_corr),
+        .i_ts_epoch     (rx_ts_epoch),
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .o_valid        (tsq_rx_valid[port]),
+        .o_tag          (tsq_rx_tag[port]),
+        .o_corr         (tsq_rx_corr[port]),
+        .o_epoch        (tsq_rx_epoch[port]),
+        .i_take         (tsq_rx_take[port]),
+        .o_drop         (tsq_rx_drop[port])
     );
   end
 

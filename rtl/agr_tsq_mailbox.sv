@@ -7,6 +7,7 @@ module agr_tsq_mailbox
     // receive side
     input  logic        i_rx_clk,
     input  logic        i_rx_rst_n,
+    input  logic        i_rx_core_rst_n,
     input  logic        i_ts_valid,
     input  frame_desc_t i_ts_desc,
     input  corr_t       i_ts_corr,
@@ -38,7 +39,6 @@ module agr_tsq_mailbox
   // ==========================================================================
   // Receive side
   // ==========================================================================
-  logic                  core_rst_n_sync;
   logic                  run;
   logic  [RUN_DELAY-1:0] run_r;
   logic                  ready_r;
@@ -52,18 +52,9 @@ module agr_tsq_mailbox
   logic                  ack_r;
   held_t                 held_r;
 
-  agr_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_core_rst_sync (
-      .i_clk  (i_rx_clk),
-      .i_rst_n(i_rx_rst_n),
-      .i_d    (i_rst_n),
-      .o_q    (core_rst_n_sync)
-  );
-
-  assign run = i_rx_rst_n & core_rst_n_sync;
+  // The core reset level comes through the port's settings crossing, which
+  // holds the receive domain's one synchronizer of it.
+  assign run = i_rx_rst_n & i_rx_core_rst_n;
 
   agr_sync #(
       .WIDTH      (1),

@@ -25,9 +25,11 @@ set_output_delay -max $output_max -clock local_clk [all_outputs]
 set_output_delay -min $output_min -clock local_clk [all_outputs]
 
 # Inputs from the other domain enter through synchronizers, or are held
-# while an acknowledge is high (the snapshot), so they are not timed.
+# while an acknowledge is high (the snapshot), so they are not timed. The
+# core reset level and the settings come from the port's settings crossing
+# in the follower's own domain and are timed.
 if {[llength [get_ports {i_res_gray*}]] > 0} {
-  set_false_path -from [get_ports {i_core_rst_n i_res_gray* i_cfg* i_hold i_snap_ack i_snap*}]
+  set_false_path -from [get_ports {i_res_gray* i_hold i_snap_ack i_snap*}]
 } else {
   set_false_path -from [get_ports {i_heartbeat i_locked i_snap_req}]
 }

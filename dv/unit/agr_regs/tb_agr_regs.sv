@@ -33,6 +33,9 @@ module tb_agr_regs;
   localparam logic [11:0] SET_COMMIT = 12'h038;
   localparam logic [11:0] PHC_CMD = 12'h100;
   localparam logic [11:0] PHC_INCR_FRAC = 12'h108;
+  localparam logic [11:0] TF_GAIN = 12'h140;
+  localparam logic [11:0] TF_LOCK_BOUND = 12'h144;
+  localparam logic [11:0] TF_LOCK_COUNT = 12'h148;
   localparam logic [11:0] TSQ_TAG = 12'h184;
   localparam logic [11:0] CNT_BASE = 12'h400;
 
@@ -99,6 +102,8 @@ module tb_agr_regs;
   logic                                 irq;
   path_settings_t [ NUM_PORTS-1:0]      rx_settings;
   logic           [ NUM_PORTS-1:0]      rx_settings_valid;
+  tf_cfg_t        [ NUM_PORTS-1:0]      rx_tf_cfg;
+  logic           [ NUM_PORTS-1:0]      rx_core_rst_n;
   logic           [ NUM_PORTS-1:0]      rx_ready_late;
   logic           [ NUM_PORTS-1:0][2:0] rx_toggles_late;
 
@@ -191,10 +196,13 @@ module tb_agr_regs;
         .i_cfg_req       (cfg_req[p]),
         .i_cfg_invalid   (cfg_invalid[p]),
         .i_cfg_data      (cfg_data),
+        .i_tf_cfg        (tf_cfg),
         .o_cfg_ack       (cfg_ack[p]),
         .o_ready         (rx_ready[p]),
+        .o_core_rst_n    (rx_core_rst_n[p]),
         .o_settings      (rx_settings[p]),
         .o_settings_valid(rx_settings_valid[p]),
+        .o_tf_cfg        (rx_tf_cfg[p]),
         .i_events        (rx_events[p]),
         .o_event_toggles (rx_toggles[p])
     );
@@ -386,6 +394,33 @@ module tb_agr_regs;
   logic           confirmed_ok[NUM_PORTS];
   logic           pending_ok  [NUM_PORTS];
 
+  // follower settings: the registers as written, and as each commit carries
+  // them, with bits 7:0 of the bound and count dropped
+  tf_cfg_t        tf_model;
+  tf_cfg_t        confirmed_tf[NUM_PORTS];
+  tf_cfg_t        pending_tf  [NUM_PORTS];
+
+  function automatic tf_cfg_t tf_used(input tf_cfg_t value);
+    tf_cfg_t result;
+    result = value;
+    result.lock_bound[7:0] = '0;
+    result.lock_count[7:0] = '0;
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tf_model = TF_CFG_RESET;
+    end else if (psel && penable && pready && pwrite && !pslverr && pstrb == 4'hF) begin
+      if (paddr == TF_GAIN) begin
+        tf_model.kp_shift = pwdata[4:0];
+        tf_model.ki_shift = pwdata[12:8];
+      end
+      if (paddr == TF_LOCK_BOUND) tf_model.lock_bound = pwdata[15:0];
+      if (paddr == TF_LOCK_COUNT) tf_model.lock_count = pwdata[15:0];
+    end
+  end
+
   function automatic path_settings_t tx_part(input shadow_t value);
     path_settings_t result;
     result.latency = value.tx_latency;
@@ -424,6 +459,7 @@ module tb_agr_regs;
 
   task automatic start_commit(input int port);
     pending_rx[port] = rx_part(shadow);
+    pending_tf[port] = tf_used(tf_model);
     pending_ok[port] = 1'b1;
     write_ok(SET_COMMIT, 32'h1);
     expected_tx[port] = tx_part(shadow);
@@ -470,6 +506,7 @@ module tb_agr_regs;
     start_commit(port);
     wait_idle(reads);
     confirmed_rx[port] = pending_rx[port];
+    confirmed_tf[port] = pending_tf[port];
     confirmed_ok[port] = 1'b1;
     read(RX_DROPPED, data);
     if (data[port]) fail($sformatf("live commit to port %0d dropped", port));
@@ -494,14 +531,22 @@ module tb_agr_regs;
     end
   end
 
-  // any valid ingress set must be one the testbench committed
+  // Any valid ingress set must be one the testbench committed, with the
+  // follower settings of the same commit. While the set is not valid the
+  // follower runs on the reset values.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_monitor
     always @(posedge rx_clk[p]) begin
       if (rx_settings_valid[p] === 1'b1 && rx_rst_n[p] === 1'b1) begin
-        if (!((confirmed_ok[p] && rx_settings[p] === confirmed_rx[p]) ||
-              (pending_ok[p] && rx_settings[p] === pending_rx[p]))) begin
-          fail($sformatf("port %0d valid with uncommitted settings %h", p, rx_settings[p]));
+        if (!((confirmed_ok[p] && rx_settings[p] === confirmed_rx[p] &&
+               rx_tf_cfg[p] === confirmed_tf[p]) ||
+              (pending_ok[p] && rx_settings[p] === pending_rx[p] &&
+               rx_tf_cfg[p] === pending_tf[p]))) begin
+          fail($sformatf("port %0d valid with uncommitted settings %h, follower %h", p,
+                         rx_settings[p], rx_tf_cfg[p]));
         end
+      end
+      if (rx_settings_valid[p] !== 1'b1 && rx_tf_cfg[p] !== tf_used(TF_CFG_RESET)) begin
+        fail($sformatf("port %0d follower settings %h without valid settings", p, rx_tf_cfg[p]));
       end
     end
   end
@@ -835,7 +880,7 @@ module tb_agr_regs;
   // Each shadow register, and GO, is written in the bus cycle right after a
   // commit to a live port, while the handshake is still running.
   task automatic test_locked_shadow();
-    logic    [11:0] targets[8];
+    logic    [11:0] targets[11];
     shadow_t        value;
     int             reads;
     targets = '{
@@ -846,17 +891,27 @@ module tb_agr_regs;
         SET_TX_ACTIONS,
         SET_RX_ACTIONS,
         SET_COMMIT,
-        SET_COMMIT
+        SET_COMMIT,
+        TF_GAIN,
+        TF_LOCK_BOUND,
+        TF_LOCK_COUNT
     };
     foreach (targets[i]) begin
       value = random_shadow();
       write_shadow(0, value);
+      // new follower settings for the commit, which are locked with the shadow
+      if (i >= 8) begin
+        write_ok(TF_GAIN, random32() & 32'h0000_1F1F);
+        write_ok(TF_LOCK_BOUND, random32() & 32'h0000_FFFF);
+        write_ok(TF_LOCK_COUNT, random32() & 32'h0000_FFFF);
+      end
       start_commit(0);
-      // the last case writes SET_COMMIT without GO
+      // case 7 writes SET_COMMIT without GO
       write_refused(targets[i], (i == 7) ? 32'h0 : 32'h1, 4'hF);
       read_check(SET_COMMIT, 32'h1);
       wait_idle(reads);
       confirmed_rx[0] = pending_rx[0];
+      confirmed_tf[0] = pending_tf[0];
       confirmed_ok[0] = 1'b1;
       read_check(SET_PORT, 32'h0);
       read_check(SET_TX_LATENCY, 32'(value.tx_latency));
@@ -864,6 +919,9 @@ module tb_agr_regs;
       read_check(SET_ASYMMETRY, 32'(value.asym));
       read_check(SET_TX_ACTIONS, 32'(value.tx_actions));
       read_check(SET_RX_ACTIONS, 32'(value.rx_actions));
+      read_check(TF_GAIN, {19'h0, tf_model.ki_shift, 3'h0, tf_model.kp_shift});
+      read_check(TF_LOCK_BOUND, 32'(tf_model.lock_bound));
+      read_check(TF_LOCK_COUNT, 32'(tf_model.lock_count));
       rx_cycles(6);
       check_tx_sets();
       check_rx_valid(0, 1'b1);
@@ -1196,6 +1254,8 @@ module tb_agr_regs;
       expected_tx[p]  = SETTINGS_RESET;
       confirmed_rx[p] = SETTINGS_RESET;
       pending_rx[p]   = SETTINGS_RESET;
+      confirmed_tf[p] = TF_CFG_RESET;
+      pending_tf[p]   = TF_CFG_RESET;
       confirmed_ok[p] = 1'b0;
       pending_ok[p]   = 1'b0;
     end

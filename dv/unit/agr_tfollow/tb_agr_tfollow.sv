@@ -95,11 +95,25 @@ module tb_agr_tfollow;
   logic      watch_snap_req;
   logic      watch_locked;
   logic      lock_lost;
+  logic      rx_core_rst_n;
+
+  // The port's settings crossing gives the follower the core reset level
+  // through a two-stage synchronizer, and the settings in the receive domain.
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_core_rst_sync (
+      .i_clk  (rx_clk),
+      .i_rst_n(rx_rst_n),
+      .i_d    (rst_n),
+      .o_q    (rx_core_rst_n)
+  );
 
   agr_tfollow u_follow (
       .i_clk       (rx_clk),
       .i_rst_n     (rx_rst_n),
-      .i_core_rst_n(rst_n),
+      .i_core_rst_n(rx_core_rst_n),
       .i_res_gray  (res_gray),
       .i_cfg       (cfg),
       .i_hold      (hold),
@@ -675,7 +689,8 @@ module tb_agr_tfollow;
     measure(SHORT_MEASURE, int'(rx_ppm), 1'b0);
   endtask
 
-  // new settings taken in during a receive reset
+  // A receive reset returns the settings to the reset values, and a commit
+  // brings new ones at a receive edge some time after the reset.
   task automatic run_gains(input tf_cfg_t settings, input longint limit, input string what);
     int lost_before;
     bit was_locked;
@@ -683,13 +698,26 @@ module tb_agr_tfollow;
     lost_before = n_lost;
     was_locked = watch_locked;
     rx_reset_begin();
-    @(posedge clk);
-    cfg <= settings;
+    cfg <= CFG_SPEC;
     rx_reset_end(pick(5, 12));
+    repeat (pick(1, 600)) @(posedge rx_clk);
+    cfg <= settings;
     @(posedge rx_clk);
     wait_lock(limit, what);
     expect_lost(lost_before, int'(was_locked), what);
     measure(SHORT_MEASURE, int'(rx_ppm), 1'b0);
+  endtask
+
+  // a commit of new settings to a locked follower, which keeps its lock
+  task automatic gains_in_lock(input tf_cfg_t settings, input string what);
+    int lost_before;
+    phase = what;
+    lost_before = n_lost;
+    if (watch_locked !== 1'b1) fail("not locked before the settings change");
+    @(posedge rx_clk);
+    cfg <= settings;
+    measure(SHORT_MEASURE, int'(rx_ppm), 1'b0);
+    expect_lost(lost_before, 0, what);
   endtask
 
   // ==========================================================================
@@ -792,6 +820,10 @@ module tb_agr_tfollow;
     run_gains(CFG_FAST, RECOVER_TIME, "faster loop settings");
     run_gains(CFG_SLOW, RECOVER_TIME, "slower loop settings");
     run_gains(CFG_SPEC, LOCK_TIME, "reset loop settings");
+
+    // settings committed while locked
+    gains_in_lock(CFG_FAST, "faster loop settings in lock");
+    gains_in_lock(CFG_SPEC, "reset loop settings in lock");
 
     // every case the test must reach
     phase = "end";

@@ -111,9 +111,24 @@ module tb_agr_tsq #(
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_mailbox
+    logic rx_core_rst_n;
+
+    // the core reset level as the port's settings crossing passes it on
+    agr_sync #(
+        .WIDTH      (1),
+        .STAGES     (2),
+        .RESET_VALUE(1'b0)
+    ) u_core_rst_sync (
+        .i_clk  (rx_clk[p]),
+        .i_rst_n(rx_rst_n[p]),
+        .i_d    (rst_n),
+        .o_q    (rx_core_rst_n)
+    );
+
     agr_tsq_mailbox u_mailbox (
-        .i_rx_clk  (rx_clk[p]),
-        .i_rx_rst_n(rx_rst_n[p]),
+        .i_rx_clk       (rx_clk[p]),
+        .i_rx_rst_n     (rx_rst_n[p]),
+        .i_rx_core_rst_n(rx_core_rst_n),
         .i_ts_valid(ts_valid[p]),
         .i_ts_desc (ts_desc[p]),
         .i_ts_corr (ts_corr[p]),
