@@ -172,9 +172,9 @@ The effect of a reset of one domain alone is given below.
        9.5.7). Every port's ingress settings become invalid until a commit completes. Receive domains keep
        running. A frame cut by the reset is not completed.
    * - Receive (i_rx_rst_n[p])
-     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. The
-       follower acquires again after the reset and RX_LOCKED falls with LOCK_LOST. Sets
-       the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
+     - Clears the ingress path and the follower of port p and makes its ingress settings invalid. Their
+       values are not cleared, and none is used until a commit completes. The follower acquires again after
+       the reset and RX_LOCKED falls with LOCK_LOST. Sets the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
        port is dropped. The core and other ports keep running. No counter event is created or lost in the
        core by the reset itself.
 
@@ -544,7 +544,7 @@ The ideal value of F during the receive cycle that ends at edge t is R_cont(t), 
 at the start of that cycle by one increment.
 
 The phase error is measured against bits 29:18 of the residence counter (4 ns units). The core sends them in
-Gray code from a register, and each follower samples them through three synchronizer stages. The mean lag of
+Gray code from a register, and each follower samples them through two synchronizer stages. The mean lag of
 this crossing is removed from the compare. The compare sees the core counter only in 4 ns steps and only at
 receive edges. The 16-in-25 pattern of the coarse count averages the 4 ns step. The sampling phase within a
 core cycle cannot be seen, and the loop follows it as it drifts with the offset between the clocks, so F
@@ -573,7 +573,7 @@ passes it to the follower and to the queue mailbox. The crossings are listed bel
      - Value in reset
    * - Residence counter bits 29:18, Gray code
      - core to follower
-     - 3
+     - 2
      - 0
    * - Core reset level
      - core to the port's settings crossing
@@ -620,8 +620,8 @@ coarse time in 2^-16 ns.
        falls
    * - ALIGN
      - Age check and phase set
-     - WAIT when A = (C·2^18 + 713,032 − F[29:0]) mod 2^30 is 2^24 (256 ns) or more. Otherwise, unless F
-       bits 29:24 or C bits 11:6 are all ones, F[29:0] becomes C·2^18 + 880,804 (13.44 ns, the mean lag plus
+     - WAIT when A = (C·2^18 + 545,260 − F[29:0]) mod 2^30 is 2^24 (256 ns) or more. Otherwise, unless F
+       bits 29:24 or C bits 11:6 are all ones, F[29:0] becomes C·2^18 + 713,032 (10.88 ns, the mean lag plus
        one increment) and the state is SETTLE. Bits 63:30 of F are kept
    * - SETTLE
      - Proportional loop only, for 512 cycles
@@ -641,10 +641,10 @@ Loop
 
 In every receive cycle the phase error is
 
-   e = (C·2^18 + 713,032 − F[29:0]) mod 2^30, as a signed 30-bit value,
+   e = (C·2^18 + 545,260 − F[29:0]) mod 2^30, as a signed 30-bit value,
 
-saturated to −2^19 and 2^19 − 1. The constant 713,032 (10.88 ns) is the mean lag of the compared bits behind
-R_cont at the edge that F targets. It is the sum of two receive cycles of synchronizer behind the compare, the
+saturated to −2^19 and 2^19 − 1. The constant 545,260 (8.32 ns) is the mean lag of the compared bits behind
+R_cont at the edge that F targets. It is the sum of one receive cycle of synchronizer behind the compare, the
 one-increment lead of F, half a core cycle of sampling phase (1.28 ns) and the mean truncation of the 16-in-25
 pattern (1.92 ns).
 
@@ -661,7 +661,7 @@ The error is registered and feeds the terms below one cycle later. Each shift ro
      - I + round(e / 2^ki) with ki = max(KI_SHIFT, 10), saturated to −256 and 255, updated in TRACK only,
        cleared in WAIT
    * - Increment
-     - 167,772 + I + P, registered, so it is added to F in the following cycle
+     - 167,772 + I + P, added to F at the end of the same cycle
 
 The smallest shifts keep the increment between 1.5 and 3.6 ns, so F never runs backward, and keep the integral
 term narrow. At the reset gains (KP_SHIFT 6, KI_SHIFT 14) the loop is critically damped with a time constant
@@ -794,11 +794,25 @@ only the sampling error and the proportional loop removes it within SETTLE.
 The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left
 by the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
 residence counter's 16 hidden bits have drifted against the 0.16 ns pattern (after seconds at the reset
-increment). These figures were measured by a simulation of agr_phc, agr_tfwatch and agr_tfollow alone, which
-is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm
-of 10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and
-a mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
-1.16 ns, depending on the phase.
+increment). The figures below come from tb_agr_tfollow in make test, at seeds 1 to 8, with the follower and
+its watch against a model of the residence counter. Each seed runs every offset of −100, −50, −20, 0, 20, 50
+and 100 ppm with ±3 ppm of slow wander for 200 µs at the reset settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Lock time after a receive reset or a core reset
+     - 11.82 to 11.91 µs
+   * - Largest error while locked, 200 µs at the reset settings
+     - 1.48 ns
+   * - Largest error while locked, every stretch and setting of the test
+     - 1.58 ns
+   * - Mean error over 200 µs at 20 ppm and more
+     - −0.24 to 0.22 ns
+   * - Mean error over 200 µs at 0 ppm
+     - −0.90 to 1.19 ns, depending on the phase
 
 Settings and commit
 ===================
@@ -1122,7 +1136,7 @@ Implementation figures
 ----------------------
 
 The figures below were measured at the default sizes by synthesis with ideal clocks and wires estimated by
-fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entries of 63 bits.
+fan-out. The storage is the latch array of the register-file wrapper, 32 entries of 63 bits.
 
 .. list-table::
    :header-rows: 1
@@ -1131,19 +1145,23 @@ fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entr
      - Value
      - Make target
    * - agr_tsq alone
-     - 9,287 cells, 2,543 flip-flops, worst slack 279 ps
+     - 4,833 cells, 596 flip-flops, 2,055 latches, worst slack −46 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 9,331 cells, 2,543 flip-flops
+     - 4,878 cells, 596 flip-flops, 2,055 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
-     - 1,691 cells, 556 flip-flops
+     - 1,206 cells, 548 flip-flops, 8 latches
      - make synth
 
-Besides the 2,016 storage bits, agr_tsq holds 527 flip-flops: the egress and event holding registers (314),
-the grant and intake stages (131), the push and refusal flags, pointers and count (18), and TSQ_DROPS and
-TSQ_TIME (64). Each mailbox holds its entry twice, on the receive side and in the core register (60 bits
-each), and 19 flip-flops of handshake and synchronizers.
+Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 596 flip-flops:
+the egress and event holding registers (308), the grant and intake stages (131), the write register of the
+array (69), the pending flags, push and refusal flags, pointers and count (24), and TSQ_DROPS and TSQ_TIME
+(64). The holding registers and TSQ_TIME are clock-gated banks, whose clock gates are the other 7 latches.
+Each mailbox holds its entry twice, on the receive side and in the core register (60 bits each), both as
+clock-gated banks, and 17 flip-flops of handshake and synchronizers. The worst path of agr_tsq alone runs from
+i_rx_valid through the grant and the drop count into TSQ_DROPS. It starts from a mailbox register inside the
+default build, where it meets the clock.
 
 Block interface
 ---------------

@@ -56,20 +56,24 @@ figures are in the README.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed after two attempts at the path. make synth reports 75,880 cells. The eight paths take 53,404,
-       the queue with its mailboxes 7,174, the four followers 5,180, agr_phc 4,002, agr_regs with the four
-       agr_rxcfg 4,449 and agr_event 1,261. The first attempt split agr_edit, accumulated the time operands,
+     - Missed after two attempts at the path. make synth reports 73,862 cells. The eight paths take 53,373,
+       the queue with its mailboxes 6,084, the four followers 4,272, agr_phc 4,010, agr_regs with the four
+       agr_rxcfg 4,433 and agr_event 1,280. The first attempt split agr_edit, accumulated the time operands,
        gave the FCS unit one data matrix and the checksum unit one shared sum (one egress path from 8,836
        to 6,921 cells in make synth-path). The second found no further saving that kept the behaviour and
-       the timing. The queue storage became a latch array (3,574 cells fewer).
+       the timing. The queue storage became a latch array (3,574 cells fewer). The holding registers and
+       mailboxes of the queue and the settings copy of agr_rxcfg became clock-gated banks, and the follower
+       lost its settings sweep and core-reset synchronizer (75,880 to 73,862 cells together).
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,595 flip-flops and, apart from them, 2,048 latches of the queue
-       storage. The eight paths hold 7,286 (3,488 of them the delay lines and their fill flags), the
-       followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655, the queue 596 and its mailboxes 556.
+     - Missed. make synth reports 11,407 flip-flops and, apart from them, 2,067 latches (2,048 of the queue
+       storage and 19 of bank clock gates). The eight paths hold 7,286 (3,488 of them the delay lines and
+       their fill flags), the followers 628, agr_regs and agr_rxcfg 1,400, agr_phc 655, the queue 596 and
+       its mailboxes 548. agr_rxcfg holds the 26 follower setting bits of each port that the followers
+       held before.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed. The synthesis tool's layout estimate meets the clock with 42 ps to spare, on the read of
+     - Missed. The synthesis tool's layout estimate meets the clock with 22 ps to spare, on the read of
        the queue's latch array into o_prdata, which gets half a cycle. By ideal clocks before repair the
-       worst endpoint is at -209 ps, in an egress path into R6. A path built alone (make synth-path) is
+       worst endpoint is at -143 ps, in an egress path into R6. A path built alone (make synth-path) is
        24 ps short from the input word into R6 and 55 ps short in the checksum sum. No layout has been
        run, so the slow and fast corners after routing are not known, and hold at the latch array is
        not timed.
@@ -79,9 +83,13 @@ figures are in the README.
        are over their budgets. Within one path the time operands hold 205 flip-flops on egress and 199 on
        ingress, where the ingress copy of the new correctionField (64) is kept because the next frame's
        sample can overwrite the operand before a UDP correction has left R5. Within a follower the
-       counter (64), the coarse synchronizer (36) and the loop and lock registers remain after its second
-       pass (1,229 cells and 228 flip-flops in make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc
-       SYNTH_BLOCKS=agr_tfollow).
+       counter (64), the coarse synchronizer (24) and the loop and lock registers remain after its third
+       pass (1,035 cells and 157 flip-flops in make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc
+       SYNTH_BLOCKS=agr_tfollow, 4,272 cells and 628 flip-flops for four in make synth). The queue with
+       its mailboxes takes 6,084 cells and 1,144 flip-flops against 5,000 and 700. Apart from the storage,
+       its flip-flops are the ten one-entry holding places that the intake rules require (the mailbox
+       entry twice, for the receive side and the core copy), the three pipeline stages and TSQ_DROPS and
+       TSQ_TIME. Clock-gated banks removed hold multiplexers there but no flip-flop.
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
      - Met as a signed mean (at most 0.12 ns in make test, tests time_accuracy_a, time_accuracy_b and
        time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. Below 20 ppm
@@ -110,9 +118,10 @@ figures are in the README.
        conservation and order of agr_tsq unbounded at two ports and depths 4 and 6. make formal takes the
        path proofs to depth 30. On the final design the depth-30 proofs of the bytes outside the declared
        fields were started and stopped unfinished. The proofs hold only for frames that end with a
-       terminate and not at MAX_VLAN 1 or 2. The queue proofs read a flip-flop model of the register file
-       in place of the latch array, and the ingress time arithmetic, the tag fields and the mailbox
-       crossing have no proof.
+       terminate and not at MAX_VLAN 1 or 2. The queue proofs read flip-flop models of the register file
+       and of agr_bank in place of the latch array and the gated banks. No proof relates the bank model to
+       the gated wrapper, and the ingress time arithmetic, the tag fields and the mailbox crossing have
+       none.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023 is proved equal to the product without a bound. Every other row of

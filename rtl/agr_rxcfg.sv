@@ -78,6 +78,8 @@ module agr_rxcfg
   // that it uses in the same copy as the path settings.
   localparam int LOCK_LSB = 8;
   localparam int LOCK_W = 16 - LOCK_LSB;
+  localparam logic [4:0] KP_SHIFT_MIN = 5'd3;
+  localparam logic [4:0] KI_SHIFT_MIN = 5'd10;
 
   typedef struct packed {
     logic [4:0]        kp_shift;
@@ -98,8 +100,6 @@ module agr_rxcfg
       lock_count: TF_CFG_RESET.lock_count[15:LOCK_LSB]
   };
 
-  localparam rx_cfg_t RX_CFG_RESET = '{path: SETTINGS_RESET, follow: FOLLOW_RESET};
-
   logic        settings_rst_n;
   logic        captured;
   logic        ready_r;
@@ -112,17 +112,19 @@ module agr_rxcfg
   assign settings_rst_n = i_rst_n & core_rst_n_sync;
 
   assign cfg_in.path = i_cfg_data;
+
+  // Shifts below the minimum act as the minimum. They are raised here, on the
+  // core side of the copy, to keep the compare out of the follower's loop.
   assign cfg_in.follow = '{
-          kp_shift: i_tf_cfg.kp_shift,
-          ki_shift: i_tf_cfg.ki_shift,
+          kp_shift: (i_tf_cfg.kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : i_tf_cfg.kp_shift,
+          ki_shift: (i_tf_cfg.ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : i_tf_cfg.ki_shift,
           lock_bound: i_tf_cfg.lock_bound[15:LOCK_LSB],
           lock_count: i_tf_cfg.lock_count[15:LOCK_LSB]
       };
 
   agr_sync_hs #(
-      .WIDTH      ($bits(rx_cfg_t)),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(RX_CFG_RESET)
+      .WIDTH ($bits(rx_cfg_t)),
+      .STAGES(SYNC_STAGES)
   ) u_cfg_hs (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

@@ -2,9 +2,8 @@
 // agr_sync_hs.sv: receive end of a held-data handshake crossing
 // ============================================================================
 module agr_sync_hs #(
-    parameter int               WIDTH       = 1,
-    parameter int               STAGES      = 2,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int WIDTH  = 1,
+    parameter int STAGES = 2
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -52,19 +51,26 @@ module agr_sync_hs #(
     end
   end
 
-  // The sender holds i_data from its request until it sees the acknowledge,
-  // so the bus is settled by the time the request has crossed.
   always_ff @(posedge i_clk) begin
     if (!data_rst_n) begin
       captured_r <= 1'b0;
-      data_r     <= RESET_VALUE;
     end else begin
       captured_r <= load;
-      if (load) begin
-        data_r <= i_data;
-      end
     end
   end
+
+  // The sender holds i_data from its request until it sees the acknowledge,
+  // so the bus is settled by the time the request has crossed. The copy has
+  // no reset, and the receiver reads it only after o_captured.
+  agr_bank #(
+      .WIDTH(WIDTH)
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_rst_n(data_rst_n),
+      .i_en   (load),
+      .i_d    (i_data),
+      .o_q    (data_r)
+  );
 
   assign o_ack      = ack_r;
   assign o_data     = data_r;

@@ -22,7 +22,6 @@ module agr_tfollow
   // Widths and constants
   // ==========================================================================
   localparam int SYNC_STAGES = 2;
-  localparam int GRAY_STAGES = 3;
 
   // compared bits of the counter, and its split at the increment width
   localparam int COARSE_W = RES_GRAY_LSB + RES_GRAY_W;
@@ -43,14 +42,14 @@ module agr_tfollow
   // 2.56 ns in 2^-16 ns
   localparam logic [INCR_W-1:0] INCR_NOMINAL_UNITS = 18'd167772;
 
-  // Mean lag of the compared counter behind the ideal value: two receive
-  // cycles of synchronizer behind the compare, one cycle of lead of the
+  // Mean lag of the compared counter behind the ideal value: one receive
+  // cycle of synchronizer behind the compare, one cycle of lead of the
   // counter, 1.28 ns of core register phase and 1.92 ns of coarse
-  // truncation (10.88 ns).
-  localparam logic [COARSE_W-1:0] CROSSING_DELAY = 30'd713032;
+  // truncation (8.32 ns).
+  localparam logic [COARSE_W-1:0] CROSSING_DELAY = 30'd545260;
 
-  // value loaded by the phase set, one cycle later than the compare (13.44 ns)
-  localparam logic [COARSE_W-1:0] ALIGN_LEAD = 30'd880804;
+  // value loaded by the phase set, one cycle later than the compare (10.88 ns)
+  localparam logic [COARSE_W-1:0] ALIGN_LEAD = 30'd713032;
 
   // Smallest shifts: the proportional term stays within 1 ns, so the
   // increment stays above 1.5 ns, and the integral term within 2^9.
@@ -104,7 +103,7 @@ module agr_tfollow
 
   agr_sync #(
       .WIDTH      (RES_GRAY_W),
-      .STAGES     (GRAY_STAGES),
+      .STAGES     (SYNC_STAGES),
       .RESET_VALUE('0)
   ) u_gray_sync (
       .i_clk  (i_clk),
@@ -140,8 +139,7 @@ module agr_tfollow
 
   state_e state_r, state_nxt;
   logic snap_req_r, snap_req_nxt;
-  corr_t time_r, time_nxt;
-  logic [INCR_W-1:0] incr_r, incr_nxt;
+  corr_t time_r;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
   logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
   logic slip_r, slip_nxt;
@@ -215,17 +213,20 @@ module agr_tfollow
   logic signed [INCR_W:0] prop_wide;
   logic signed [INTEG_TERM_W:0] integ_wide;
   logic signed [INCR_W-1:0] prop_term;
+  logic [INCR_W-1:0] incr;
   logic signed [INTEG_TERM_W-1:0] integ_term;
   logic signed [INTEG_TERM_W+1:0] integ_sum;
 
-  assign kp_used = (kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : kp_shift;
-  assign ki_used = (ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : ki_shift;
+  // The settings crossing raises smaller shifts to the minimum before the
+  // copy, which keeps the compare off the shift selects.
+  assign kp_used = kp_shift;
+  assign ki_used = ki_shift;
   assign prop_wide = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
   assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
   assign prop_term = loop_run ? prop_wide[INCR_W:1] : '0;
-  assign incr_nxt = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
+  assign incr = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
       + INCR_W'(loop_run & prop_wide[0]);
 
   assign integ_term = integ_wide[INTEG_TERM_W:1];
@@ -338,31 +339,37 @@ module agr_tfollow
   end
 
   // Counter. The low part takes the increment, the high part only its
-  // carry, in byte groups. Whether the high bits below each group are all
-  // ones is found from the registers while the low sum settles, so only an
-  // AND and a byte increment follow the carry.
+  // carry, in byte groups. Each group's increment and whether the high bits
+  // below it are all ones are found from the registers while the low sum
+  // settles, so only an AND and a select follow the carry.
   localparam int GROUP_W = 8;
   localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
   localparam int PAD_W = GROUPS * GROUP_W;
 
-  logic [ PAD_W-1:0] high;
+  logic  [ PAD_W-1:0] high;
+  logic  [ PAD_W-1:0] high_inc;
   // the padding above the counter is never read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ PAD_W-1:0] high_nxt;
+  logic  [ PAD_W-1:0] high_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [GROUPS-1:0] group_carry;
+  logic  [GROUPS-1:0] group_carry;
+  corr_t              time_nxt;
 
-  assign low_sum   = {1'b0, time_r[LOW_W-1:0]} + (LOW_W + 1)'(incr_r);
+  // The increment lies between 1.5 and 3.6 ns, so the terms are summed at
+  // once, signed, and bit 18 of the sum is the carry into the high part.
+  assign low_sum = LOW_W'(time_r[LOW_W-1:0]) + (LOW_W + 1)'(INCR_NOMINAL_UNITS)
+      + (LOW_W + 1)'(integ_r) + (LOW_W + 1)'(prop_term) + (LOW_W + 1)'(loop_run & prop_wide[0]);
   assign low_carry = low_sum[LOW_W];
-  assign high      = PAD_W'(time_r[CORR_W-1:LOW_W]);
+  assign high = PAD_W'(time_r[CORR_W-1:LOW_W]);
 
   always_comb begin
     logic all_ones;
     all_ones = 1'b1;
     for (int group = 0; group < GROUPS; group++) begin
+      high_inc[group*GROUP_W+:GROUP_W] = high[group*GROUP_W+:GROUP_W] + 1'b1;
       group_carry[group] = low_carry & all_ones;
-      high_nxt[group*GROUP_W+:GROUP_W] =
-          high[group*GROUP_W+:GROUP_W] + GROUP_W'(group_carry[group]);
+      high_nxt[group*GROUP_W+:GROUP_W] = group_carry[group] ? high_inc[group*GROUP_W+:GROUP_W]
+          : high[group*GROUP_W+:GROUP_W];
       all_ones &= &high[group*GROUP_W+:GROUP_W];
     end
   end
@@ -392,7 +399,6 @@ module agr_tfollow
     if (!ctrl_rst_n) begin
       state_r    <= ST_WAIT;
       snap_req_r <= 1'b0;
-      incr_r     <= INCR_NOMINAL_UNITS;
       integ_r    <= '0;
       err_r      <= '0;
       slip_r     <= 1'b0;
@@ -402,7 +408,6 @@ module agr_tfollow
     end else begin
       state_r    <= state_nxt;
       snap_req_r <= snap_req_nxt;
-      incr_r     <= incr_nxt;
       integ_r    <= integ_nxt;
       err_r      <= err_nxt;
       slip_r     <= slip_nxt;
@@ -460,15 +465,17 @@ module agr_tfollow
 
   always_ff @(posedge i_clk) begin
     time_past_r <= time_r;
-    incr_past_r <= incr_r;
+    incr_past_r <= incr;
     jump_past_r <= load | align;
   end
 
   a_time_step :
   assert property (disable iff (!i_rst_n) past_valid_r && !jump_past_r
       |-> time_r - time_past_r == CORR_W'(incr_past_r));
+  a_gains_raised :
+  assert property (disable iff (!i_rst_n) kp_shift >= KP_SHIFT_MIN && ki_shift >= KI_SHIFT_MIN);
   a_incr_range :
-  assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
+  assert property (disable iff (!ctrl_rst_n) incr > INCR_W'(100_000));
   a_align_no_carry :
   assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
 `endif

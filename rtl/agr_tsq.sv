@@ -164,23 +164,38 @@ module agr_tsq
   end
 
   // held values are read only while pending
-  always_ff @(posedge i_clk) begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (tx_load[port]) begin
-        tx_hold_r[port].msg_type <= i_tx_desc[port].msg_type[1:0];
-        tx_hold_r[port].domain <= i_tx_desc[port].domain;
-        tx_hold_r[port].seq_id <= i_tx_desc[port].seq_id;
-        tx_hold_r[port].time_word.sec <= i_tx_tod[port].sec[1:0];
-        tx_hold_r[port].time_word.nsec <= i_tx_tod[port].nsec;
-        tx_hold_r[port].epoch <= i_tx_epoch[port];
-      end
-    end
-    for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
-      if (event_load[input_index]) begin
-        event_hold_r[input_index].time_word <= i_event_time[input_index];
-        event_hold_r[input_index].epoch <= i_event_epoch[input_index];
-      end
-    end
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_hold
+    tx_hold_t tx_in;
+
+    assign tx_in = '{
+            msg_type: i_tx_desc[port].msg_type[1:0],
+            domain: i_tx_desc[port].domain,
+            seq_id: i_tx_desc[port].seq_id,
+            time_word: '{sec: i_tx_tod[port].sec[1:0], nsec: i_tx_tod[port].nsec},
+            epoch: i_tx_epoch[port]
+        };
+
+    agr_bank #(
+        .WIDTH($bits(tx_hold_t))
+    ) u_hold (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (tx_load[port]),
+        .i_d    (tx_in),
+        .o_q    (tx_hold_r[port])
+    );
+  end
+
+  for (genvar input_index = 0; input_index < EVENT_INPUTS; input_index++) begin : g_event_hold
+    agr_bank #(
+        .WIDTH($bits(event_hold_t))
+    ) u_hold (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (event_load[input_index]),
+        .i_d    ({i_event_time[input_index], i_event_epoch[input_index]}),
+        .o_q    (event_hold_r[input_index])
+    );
   end
 
   // ==========================================================================
@@ -430,13 +445,18 @@ module agr_tsq
   tsq_time_t time_r;
   tsq_tag_t  head_tag;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      time_r <= '0;
-    end else if (pop) begin
-      time_r <= head.time_word;
-    end
-  end
+  // TSQ_TIME reads zero after reset, so its bank takes a reset value
+  agr_bank #(
+      .WIDTH      ($bits(tsq_time_t)),
+      .RESET      (1'b1),
+      .RESET_VALUE('0)
+  ) u_time (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (pop),
+      .i_d    (head.time_word),
+      .o_q    (time_r)
+  );
 
   always_comb begin
     head_tag          = '0;

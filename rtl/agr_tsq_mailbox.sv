@@ -94,15 +94,25 @@ module agr_tsq_mailbox
   end
 
   // read by the core only while the request is open
-  always_ff @(posedge i_rx_clk) begin
-    if (accept) begin
-      held_r.msg_type <= i_ts_desc.msg_type[1:0];
-      held_r.domain   <= i_ts_desc.domain;
-      held_r.seq_id   <= i_ts_desc.seq_id;
-      held_r.operand  <= i_ts_corr[OPERAND_LSB+:OPERAND_W];
-      held_r.epoch    <= i_ts_epoch;
-    end
-  end
+  held_t held_in;
+
+  assign held_in = '{
+          msg_type: i_ts_desc.msg_type[1:0],
+          domain: i_ts_desc.domain,
+          seq_id: i_ts_desc.seq_id,
+          operand: i_ts_corr[OPERAND_LSB+:OPERAND_W],
+          epoch: i_ts_epoch
+      };
+
+  agr_bank #(
+      .WIDTH($bits(held_t))
+  ) u_held (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(run),
+      .i_en   (accept),
+      .i_d    (held_in),
+      .o_q    (held_r)
+  );
 
   // ==========================================================================
   // Core side
@@ -166,11 +176,15 @@ module agr_tsq_mailbox
   end
 
   // read by the queue only while full
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      entry_r <= held_r;
-    end
-  end
+  agr_bank #(
+      .WIDTH($bits(held_t))
+  ) u_entry (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (load),
+      .i_d    (held_r),
+      .o_q    (entry_r)
+  );
 
   assign o_valid = full_r;
   assign o_drop  = online & (drop_sync != drop_seen_r);

@@ -5,8 +5,9 @@
 # Two ports. The prove tasks are unbounded (k-induction), at depth 4 and at
 # depth 6, where the pointers wrap short of a power of two. The cover task
 # shows that a tracked entry is written, read and can leave a full queue.
-# The register file is the flip-flop model of agr_fv_ram_model.sv, since the
-# shipped latch array runs on gated clocks.
+# The register file and the banks are the flip-flop models of
+# agr_fv_ram_model.sv and agr_fv_bank_model.sv, since the shipped latch array
+# and banks run on gated clocks.
 
 [tasks]
 prove
@@ -25,9 +26,9 @@ cover: depth 24
 smtbmc yices
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS --top agr_tsq -G NUM_PORTS=2 -G TSQ_DEPTH=4 agr_pkg.sv agr_fv_ram_model.sv agr_tsq.sv agr_fv_tsq.sv
-prove_odd: read_slang -D FORMAL -D SYNTHESIS --top agr_tsq -G NUM_PORTS=2 -G TSQ_DEPTH=6 agr_pkg.sv agr_fv_ram_model.sv agr_tsq.sv agr_fv_tsq.sv
-cover: read_slang -D FORMAL -D SYNTHESIS --top agr_tsq -G NUM_PORTS=2 -G TSQ_DEPTH=4 agr_pkg.sv agr_fv_ram_model.sv agr_tsq.sv agr_fv_tsq.sv
+prove: read_slang -D FORMAL -D SYNTHESIS --top agr_tsq -G NUM_PORTS=2 -G TSQ_DEPTH=4 agr_pkg.sv agr_fv_ram_model.sv agr_fv_bank_model.sv agr_tsq.sv agr_fv_tsq.sv
+prove_odd: read_slang -D FORMAL -D SYNTHESIS --top agr_tsq -G NUM_PORTS=2 -G TSQ_DEPTH=6 agr_pkg.sv agr_fv_ram_model.sv agr_fv_bank_model.sv agr_tsq.sv agr_fv_tsq.sv
+cover: read_slang -D FORMAL -D SYNTHESIS --top agr_tsq -G NUM_PORTS=2 -G TSQ_DEPTH=4 agr_pkg.sv agr_fv_ram_model.sv agr_fv_bank_model.sv agr_tsq.sv agr_fv_tsq.sv
 # the tracked-entry pick is left undriven and becomes a free input here
 hierarchy -top agr_tsq
 setundef -undriven -anyseq
@@ -40,5 +41,6 @@ setundef -anyseq
 [files]
 ../../rtl/agr_pkg.sv
 agr_fv_ram_model.sv
+agr_fv_bank_model.sv
 ../../rtl/agr_tsq.sv
 agr_fv_tsq.sv

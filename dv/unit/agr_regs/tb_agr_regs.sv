@@ -395,7 +395,8 @@ module tb_agr_regs;
   logic           pending_ok  [NUM_PORTS];
 
   // follower settings: the registers as written, and as each commit carries
-  // them, with bits 7:0 of the bound and count dropped
+  // them, with bits 7:0 of the bound and count dropped and the shifts raised
+  // to their minimum of 3 and 10
   tf_cfg_t        tf_model;
   tf_cfg_t        confirmed_tf[NUM_PORTS];
   tf_cfg_t        pending_tf  [NUM_PORTS];
@@ -405,6 +406,8 @@ module tb_agr_regs;
     result = value;
     result.lock_bound[7:0] = '0;
     result.lock_count[7:0] = '0;
+    if (result.kp_shift < 5'd3) result.kp_shift = 5'd3;
+    if (result.ki_shift < 5'd10) result.ki_shift = 5'd10;
     return result;
   endfunction
 
@@ -545,7 +548,8 @@ module tb_agr_regs;
                          rx_settings[p], rx_tf_cfg[p]));
         end
       end
-      if (rx_settings_valid[p] !== 1'b1 && rx_tf_cfg[p] !== tf_used(TF_CFG_RESET)) begin
+      if (rx_settings_valid[p] === 1'b0 && rx_rst_n[p] === 1'b1 &&
+          rx_tf_cfg[p] !== tf_used(TF_CFG_RESET)) begin
         fail($sformatf("port %0d follower settings %h without valid settings", p, rx_tf_cfg[p]));
       end
     end
@@ -940,7 +944,7 @@ module tb_agr_regs;
     rx_rst_n[1] = 1'b0;
     rx_cycles(6);
     check_rx_valid(1, 1'b0);
-    if (rx_settings[1] !== SETTINGS_RESET) fail("receive reset left ingress settings");
+    if (rx_tf_cfg[1] !== tf_used(TF_CFG_RESET)) fail("receive reset left follower settings");
     read_check(RX_DROPPED, 32'h2);
     read_check(IRQ_STATUS, 32'h1 << IRQ_COMMIT_DROP);
     if (!irq) fail("interrupt not raised for the receive reset");
@@ -1215,7 +1219,7 @@ module tb_agr_regs;
     rx_cycles(4);
     for (int p = 0; p < NUM_PORTS; p++) begin
       check_rx_valid(p, 1'b0);
-      if (rx_settings[p] !== SETTINGS_RESET) fail("core reset left ingress settings");
+      if (rx_tf_cfg[p] !== tf_used(TF_CFG_RESET)) fail("core reset left follower settings");
     end
     read_check(RX_DROPPED, 32'h0);
     read_check(PORT_STATUS, 32'h0000_000F);
