@@ -172,9 +172,9 @@ The effect of a reset of one domain alone is given below.
        9.5.7). Every port's ingress settings become invalid until a commit completes. Receive domains keep
        running. A frame cut by the reset is not completed.
    * - Receive (i_rx_rst_n[p])
-     - Clears the ingress path, the follower and the ingress settings of port p and makes them invalid. The
-       follower acquires again after the reset and RX_LOCKED falls with LOCK_LOST. Sets
-       the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
+     - Clears the ingress path and the follower of port p and makes its ingress settings invalid. Their
+       values are not cleared, and none is used until a commit completes. The follower acquires again after
+       the reset and RX_LOCKED falls with LOCK_LOST. Sets the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
        port is dropped. The core and other ports keep running. No counter event is created or lost in the
        core by the reset itself.
 
@@ -546,7 +546,7 @@ The ideal value of F during the receive cycle that ends at edge t is R_cont(t), 
 at the start of that cycle by one increment.
 
 The phase error is measured against bits 29:18 of the residence counter (4 ns units). The core sends them in
-Gray code from a register, and each follower samples them through three synchronizer stages. The mean lag of
+Gray code from a register, and each follower samples them through two synchronizer stages. The mean lag of
 this crossing is removed from the compare. The compare sees the core counter only in 4 ns steps and only at
 receive edges. The 16-in-25 pattern of the coarse count averages the 4 ns step. The sampling phase within a
 core cycle cannot be seen, and the loop follows it as it drifts with the offset between the clocks, so F
@@ -562,7 +562,9 @@ follower therefore sends a heartbeat to the core, and the watch holds the follow
 heartbeat stops, until the follower has loaded a snapshot taken after the hold rose.
 
 Every signal between the two domains passes a synchronizer, except the snapshot, which is held while the
-acknowledge is high. The crossings are listed below.
+acknowledge is high, and the settings, which travel in the held data of the port's commit handshake (section
+9.5.6). The core reset level is synchronized once per receive domain, by the port's settings crossing, which
+passes it to the follower and to the queue mailbox. The crossings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -573,10 +575,10 @@ acknowledge is high. The crossings are listed below.
      - Value in reset
    * - Residence counter bits 29:18, Gray code
      - core to follower
-     - 3
+     - 2
      - 0
    * - Core reset level
-     - core to follower
+     - core to the port's settings crossing
      - 2
      - 0 (in reset)
    * - Hold
@@ -587,10 +589,6 @@ acknowledge is high. The crossings are listed below.
      - core to follower
      - 2
      - 1
-   * - Settings (TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT bits 15:8), four bits at a time
-     - core to follower
-     - 2
-     - 0, with the copy at the register reset values
    * - Snapshot request, heartbeat
      - follower to core
      - 2
@@ -624,8 +622,8 @@ coarse time in 2^-16 ns.
        falls
    * - ALIGN
      - Age check and phase set
-     - WAIT when A = (C·2^18 + 713,032 − F[29:0]) mod 2^30 is 2^24 (256 ns) or more. Otherwise, unless F
-       bits 29:24 or C bits 11:6 are all ones, F[29:0] becomes C·2^18 + 880,804 (13.44 ns, the mean lag plus
+     - WAIT when A = (C·2^18 + 545,260 − F[29:0]) mod 2^30 is 2^24 (256 ns) or more. Otherwise, unless F
+       bits 29:24 or C bits 11:6 are all ones, F[29:0] becomes C·2^18 + 713,032 (10.88 ns, the mean lag plus
        one increment) and the state is SETTLE. Bits 63:30 of F are kept
    * - SETTLE
      - Proportional loop only, for 512 cycles
@@ -645,10 +643,10 @@ Loop
 
 In every receive cycle the phase error is
 
-   e = (C·2^18 + 713,032 − F[29:0]) mod 2^30, as a signed 30-bit value,
+   e = (C·2^18 + 545,260 − F[29:0]) mod 2^30, as a signed 30-bit value,
 
-saturated to −2^19 and 2^19 − 1. The constant 713,032 (10.88 ns) is the mean lag of the compared bits behind
-R_cont at the edge that F targets. It is the sum of two receive cycles of synchronizer behind the compare, the
+saturated to −2^19 and 2^19 − 1. The constant 545,260 (8.32 ns) is the mean lag of the compared bits behind
+R_cont at the edge that F targets. It is the sum of one receive cycle of synchronizer behind the compare, the
 one-increment lead of F, half a core cycle of sampling phase (1.28 ns) and the mean truncation of the 16-in-25
 pattern (1.92 ns).
 
@@ -665,7 +663,7 @@ The error is registered and feeds the terms below one cycle later. Each shift ro
      - I + round(e / 2^ki) with ki = max(KI_SHIFT, 10), saturated to −256 and 255, updated in TRACK only,
        cleared in WAIT
    * - Increment
-     - 167,772 + I + P, registered, so it is added to F in the following cycle
+     - 167,772 + I + P, added to F at the end of the same cycle
 
 The smallest shifts keep the increment between 1.5 and 3.6 ns, so F never runs backward, and keep the integral
 term narrow. At the reset gains (KP_SHIFT 6, KI_SHIFT 14) the loop is critically damped with a time constant
@@ -723,39 +721,25 @@ first cycle in which RX_LOCKED reads 0 after reading 1. The core reset clears RX
 Settings
 ~~~~~~~~
 
-The follower keeps its own copy of the 26 setting bits it uses: KP_SHIFT, KI_SHIFT and bits 15:8 of
-TF_LOCK_BOUND and of TF_LOCK_COUNT. They are taken in as eight slices of four bits, listed below.
+The follower uses 26 setting bits: KP_SHIFT, KI_SHIFT and bits 15:8 of TF_LOCK_BOUND and of TF_LOCK_COUNT.
+They reach the receive domain together with the port's ingress settings, in the held data of each commit
+(section 10). A write of TF_GAIN, TF_LOCK_BOUND or TF_LOCK_COUNT therefore takes effect at a port at the next
+completed commit to that port, and not before. Those registers cannot be written while SET_COMMIT.BUSY is
+set, so a commit carries the values that they hold when SET_COMMIT.GO is written.
 
-.. list-table::
-   :header-rows: 1
+While the port's ingress settings are valid, the follower uses the values of the last completed commit to
+that port. While they are invalid, it uses the register reset values: KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND
+0x8000 (0.5 ns) and TF_LOCK_COUNT 4096. This covers the time from a receive reset or a core reset to the
+first completed commit after it, and the time from a dropped commit to the next completed one. A copy that
+the core has dropped is therefore not used, apart from the one receive cycle of a late copy (section 10), and
+PORT_STATUS tells software which values a follower uses.
 
-   * - Slice
-     - Bits
-   * - 0, 1
-     - TF_LOCK_COUNT bits 11:8, 15:12
-   * - 2, 3
-     - TF_LOCK_BOUND bits 11:8, 15:12
-   * - 4
-     - KI_SHIFT bits 3:0
-   * - 5
-     - KP_SHIFT bits 2:0, KI_SHIFT bit 4
-   * - 6
-     - 0, 0, KP_SHIFT bits 4:3
-   * - 7
-     - 0
-
-In every receive cycle the next slice in turn enters a two-stage synchronizer, and two cycles later it is
-compared with the same slice of the copy. A slice that differs replaces its part of the copy at the end of
-that cycle. A sweep is the eight compares of slices 0 to 7. The copy is in use from the end of a sweep that
-found no difference until the next difference. While the copy is not in use, the proportional term is 0,
-and the integral term, the lock counter and o_locked keep their values. A slice sampled while a write lands
-can mix old and new bits, but the copy is not used again before a whole sweep has seen every slice settled.
-
-A write that completes at core edge E is therefore in use from the 12th to the 26th receive edge after E on,
-and the copy is out of use for at most 23 receive cycles before that. A write that changes none of the 26
-bits has no effect. The receive reset sets the copy to the register reset values, which are in use from the
-10th edge at which i_rst_n is sampled high. The register reset values are KP_SHIFT 6, KI_SHIFT 14,
-TF_LOCK_BOUND 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096.
+New values are in use from the receive edge at which the port copies the commit, the third or fourth receive
+edge after the core edge that ends the SET_COMMIT write. When the ingress settings were invalid, they come
+into use together with the valid bit. A new bound applies from the next compare of the filtered error, new
+gains from the next increment and integral update, and a new lock count from the next load of the lock
+counter. The follower keeps its state through the change, so a commit that changes none of the 26 bits has
+no effect on it.
 
 Resets and special cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -773,10 +757,11 @@ The behaviour of a follower and its watch in the cases below is part of the desi
        4 µs raises the hold, which the first acknowledge after the reset clears. After the reset the follower
        acquires again
    * - Core reset
-     - The watch and agr_phc restart. The follower sees the core reset through its synchronizer, so for up to
-       three receive cycles after the reset is asserted it can still report lock with a time of the counter
-       before the reset. It then returns to WAIT and stays there until the reset has ended. F keeps counting,
-       so the heartbeat continues
+     - The watch and agr_phc restart. The follower sees the core reset through the synchronizer of the
+       port's settings crossing, so for up to three receive cycles after the reset is asserted it can still
+       report lock with a time of the counter before the reset. It then returns to WAIT and stays there until
+       the reset has ended. F keeps counting, so the heartbeat continues. The follower runs on the register
+       reset values of its settings until a commit to the port completes
    * - Load, step or slew of the time of day
      - No effect. The residence counter is never loaded, stepped or slewed
    * - Write to PHC_INCR_NS
@@ -811,30 +796,48 @@ only the sampling error and the proportional loop removes it within SETTLE.
 The error of F against R_cont is the sawtooth of section 9.5.1 (±1.28 ns), the ripple of the 4 ns steps left
 by the loop and the filter (below 0.2 ns), and a slowly varying truncation bias of up to 0.16 ns once the
 residence counter's 16 hidden bits have drifted against the 0.16 ns pattern (after seconds at the reset
-increment). These figures were measured by a simulation of agr_phc, agr_tfwatch and agr_tfollow alone, which
-is not part of make test, at −100, −20, 0, 20 and 100 ppm and three start phases, and at −80 ppm with ±30 ppm
-of 10 kHz wander. It gave a lock time of 11.82 µs in every case, a largest error while locked of 1.49 ns, and
-a mean error over 200 µs of at most 0.13 ns at 20 ppm and more. At 0 ppm the mean error was between −1.10 and
-1.16 ns, depending on the phase.
+increment). The figures below come from tb_agr_tfollow in make test, at seeds 1 to 8, with the follower and
+its watch against a model of the residence counter. Each seed runs every offset of −100, −50, −20, 0, 20, 50
+and 100 ppm with ±3 ppm of slow wander for 200 µs at the reset settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Lock time after a receive reset or a core reset
+     - 11.82 to 11.91 µs
+   * - Largest error while locked, 200 µs at the reset settings
+     - 1.48 ns
+   * - Largest error while locked, every stretch and setting of the test
+     - 1.58 ns
+   * - Mean error over 200 µs at 20 ppm and more
+     - −0.24 to 0.22 ns
+   * - Mean error over 200 µs at 0 ppm
+     - −0.90 to 1.19 ns, depending on the phase
 
 Settings and commit
 ===================
 
 Per-port settings are written into one shared shadow together with a port number (SET_PORT) and then
 committed. A commit writes the port's egress settings at once and copies its ingress part into the receive
-domain by a request and acknowledge handshake. While a commit is in progress SET_COMMIT.BUSY is set and every
-write to the shadow or to SET_COMMIT is refused with PSLVERR.
+domain by a request and acknowledge handshake. The ingress part holds the ingress latency, the asymmetry, the
+ingress actions and the follower settings of TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT (section 9.5.6). While
+a commit is in progress SET_COMMIT.BUSY is set and every write to the shadow, to the three follower registers
+or to SET_COMMIT is refused with PSLVERR.
 
 The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when the
 handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP interrupt
 cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings invalid until a
-later commit to that port completes, so a request delayed in a stopped receive clock can never make stale or
-foreign settings valid.
+later commit to that port completes. A request that has crossed into the receive domain when its clock stops
+is copied at the first receive edge after the clock resumes, with whatever the shadow then holds. If the
+port's settings were valid before the drop, that copy is valid for the one receive cycle before the invalid
+level is seen, and never after it.
 
 The port's ingress settings have a valid bit. A receive reset, a core reset and a dropped commit clear it, and
 only a completed commit sets it, even when every committed action is pass. While it is clear, every ingress
-candidate of the port gets the error character of section 7.3. Each frame uses the settings that were active
-at its sample cycle.
+candidate of the port gets the error character of section 7.3, and the port's follower runs on the reset
+values of its settings. Each frame uses the settings that were active at its sample cycle.
 
 Counters and interrupts
 =======================
@@ -1144,7 +1147,7 @@ Implementation figures
 ----------------------
 
 The figures below were measured at the default sizes by synthesis with ideal clocks and wires estimated by
-fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entries of 63 bits.
+fan-out. The storage is the latch array of the register-file wrapper, 32 entries of 63 bits.
 
 .. list-table::
    :header-rows: 1
@@ -1153,19 +1156,23 @@ fan-out. The storage is the flip-flop form of the register-file wrapper, 32 entr
      - Value
      - Make target
    * - agr_tsq alone
-     - 9,287 cells, 2,543 flip-flops, worst slack 279 ps
+     - 4,833 cells, 596 flip-flops, 2,055 latches, worst slack −46 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 9,331 cells, 2,543 flip-flops
+     - 4,878 cells, 596 flip-flops, 2,055 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
-     - 1,691 cells, 556 flip-flops
+     - 1,206 cells, 548 flip-flops, 8 latches
      - make synth
 
-Besides the 2,016 storage bits, agr_tsq holds 527 flip-flops: the egress and event holding registers (314),
-the grant and intake stages (131), the push and refusal flags, pointers and count (18), and TSQ_DROPS and
-TSQ_TIME (64). Each mailbox holds its entry twice, on the receive side and in the core register (60 bits
-each), and 19 flip-flops of handshake and synchronizers.
+Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 596 flip-flops:
+the egress and event holding registers (308), the grant and intake stages (131), the write register of the
+array (69), the pending flags, push and refusal flags, pointers and count (24), and TSQ_DROPS and TSQ_TIME
+(64). The holding registers and TSQ_TIME are clock-gated banks, whose clock gates are the other 7 latches.
+Each mailbox holds its entry twice, on the receive side and in the core register (60 bits each), both as
+clock-gated banks, and 17 flip-flops of handshake and synchronizers. The worst path of agr_tsq alone runs from
+i_rx_valid through the grant and the drop count into TSQ_DROPS. It starts from a mailbox register inside the
+default build, where it meets the clock.
 
 Block interface
 ---------------
@@ -1383,8 +1390,8 @@ The global registers are listed below.
      - 0
      - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings
 
-The settings shadow and commit registers are listed below. Writes to any of them while SET_COMMIT.BUSY is set
-are refused.
+The settings shadow and commit registers are listed below. Writes to any of them, and to the follower
+registers, while SET_COMMIT.BUSY is set are refused.
 
 .. list-table:: Settings registers
    :header-rows: 1
@@ -1742,7 +1749,8 @@ A PHC write is refused in the cases below:
 
 A SLEW while a slew runs replaces the remainder.
 
-The follower registers are listed below.
+The follower registers are listed below. A write takes effect at a port at the next completed commit to that
+port (section 9.5.6), and a write while SET_COMMIT.BUSY is set is refused.
 
 .. list-table:: Follower registers
    :header-rows: 1
@@ -2102,7 +2110,8 @@ Requests that meet on one register or resource have the outcomes below.
    * - Requests
      - Outcome
    * - Commit in progress and a shadow write
-     - The write is refused with PSLVERR, and the shadow is unchanged
+     - The write is refused with PSLVERR, and the shadow is unchanged. The same holds for TF_GAIN,
+       TF_LOCK_BOUND and TF_LOCK_COUNT
    * - Commit in progress and a second commit
      - Refused with PSLVERR
    * - Commit and a receive reset of that port

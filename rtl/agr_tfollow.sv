@@ -22,7 +22,6 @@ module agr_tfollow
   // Widths and constants
   // ==========================================================================
   localparam int SYNC_STAGES = 2;
-  localparam int GRAY_STAGES = 3;
 
   // compared bits of the counter, and its split at the increment width
   localparam int COARSE_W = RES_GRAY_LSB + RES_GRAY_W;
@@ -43,14 +42,14 @@ module agr_tfollow
   // 2.56 ns in 2^-16 ns
   localparam logic [INCR_W-1:0] INCR_NOMINAL_UNITS = 18'd167772;
 
-  // Mean lag of the compared counter behind the ideal value: two receive
-  // cycles of synchronizer behind the compare, one cycle of lead of the
+  // Mean lag of the compared counter behind the ideal value: one receive
+  // cycle of synchronizer behind the compare, one cycle of lead of the
   // counter, 1.28 ns of core register phase and 1.92 ns of coarse
-  // truncation (10.88 ns).
-  localparam logic [COARSE_W-1:0] CROSSING_DELAY = 30'd713032;
+  // truncation (8.32 ns).
+  localparam logic [COARSE_W-1:0] CROSSING_DELAY = 30'd545260;
 
-  // value loaded by the phase set, one cycle later than the compare (13.44 ns)
-  localparam logic [COARSE_W-1:0] ALIGN_LEAD = 30'd880804;
+  // value loaded by the phase set, one cycle later than the compare (10.88 ns)
+  localparam logic [COARSE_W-1:0] ALIGN_LEAD = 30'd713032;
 
   // Smallest shifts: the proportional term stays within 1 ns, so the
   // increment stays above 1.5 ns, and the integral term within 2^9.
@@ -72,21 +71,11 @@ module agr_tfollow
   // ==========================================================================
   // Crossings from the core
   // ==========================================================================
-  logic core_rst_n_sync;
+  // The core reset level and the settings arrive already in this clock
+  // domain, from the port's settings crossing.
   logic hold_sync;
   logic ack_sync;
   res_gray_t res_gray_sync;
-
-  agr_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_core_rst_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (i_core_rst_n),
-      .o_q    (core_rst_n_sync)
-  );
 
   // Hold and acknowledge reset high, so that only a level seen after the
   // reset counts, never the reset value itself.
@@ -114,7 +103,7 @@ module agr_tfollow
 
   agr_sync #(
       .WIDTH      (RES_GRAY_W),
-      .STAGES     (GRAY_STAGES),
+      .STAGES     (SYNC_STAGES),
       .RESET_VALUE('0)
   ) u_gray_sync (
       .i_clk  (i_clk),
@@ -126,108 +115,22 @@ module agr_tfollow
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // Only the settings bits in use cross: the gains, and bits 15:8 of
-  // LOCK_BOUND and LOCK_COUNT. They cross a slice at a time through one
-  // narrow synchronizer, in a sweep over all slices. A slice that differs
-  // from the held copy replaces it, and the copy is used only after a whole
-  // sweep has found no difference. A slice taken while a write lands can
-  // mix old and new bits, so the copy is never used until a later sweep
-  // has seen every slice settled.
   localparam int LOCK_LSB = 8;
   localparam int LOCK_W = 16 - LOCK_LSB;
-  localparam int CFG_W = 2 * SHIFT_W + 2 * LOCK_W;
-  localparam int SLICE_W = 4;
-  localparam int SLICE_INDEX_W = 3;
-  localparam int SLICES = 2 ** SLICE_INDEX_W;
-  localparam int CFG_PAD_W = SLICES * SLICE_W;
 
-  logic [        CFG_W-1:0] cfg_in;
-  logic [    CFG_PAD_W-1:0] cfg_in_pad;
-  logic [    CFG_PAD_W-1:0] cfg_held;
-  // the padding above the settings is never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [    CFG_PAD_W-1:0] cfg_merged;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [        CFG_W-1:0] cfg_r;
-  logic [        CFG_W-1:0] cfg_nxt;
-  logic [SLICE_INDEX_W-1:0] slice_r;
-  logic [SLICE_INDEX_W-1:0] slice_at;
-  logic [      SLICE_W-1:0] slice_in;
-  logic [      SLICE_W-1:0] slice_sync;
-  logic                     slice_diff;
-  logic                     sweep_end;
-  logic                     seen_r;
-  logic                     seen_nxt;
-  logic                     cfg_stable_r;
-  logic                     cfg_stable_nxt;
-  logic                     cfg_stable;
-  logic [      SHIFT_W-1:0] kp_shift;
-  logic [      SHIFT_W-1:0] ki_shift;
-  logic [       LOCK_W-1:0] lock_bound;
-  logic [       LOCK_W-1:0] lock_count;
+  logic [SHIFT_W-1:0] kp_shift;
+  logic [SHIFT_W-1:0] ki_shift;
+  logic [ LOCK_W-1:0] lock_bound;
+  logic [ LOCK_W-1:0] lock_count;
 
-  localparam logic [CFG_W-1:0] CFG_RESET = {
-    TF_CFG_RESET.kp_shift,
-    TF_CFG_RESET.ki_shift,
-    TF_CFG_RESET.lock_bound[15:LOCK_LSB],
-    TF_CFG_RESET.lock_count[15:LOCK_LSB]
-  };
-
-  assign cfg_in = {
-    i_cfg.kp_shift, i_cfg.ki_shift, i_cfg.lock_bound[15:LOCK_LSB], i_cfg.lock_count[15:LOCK_LSB]
-  };
+  assign kp_shift   = i_cfg.kp_shift;
+  assign ki_shift   = i_cfg.ki_shift;
+  assign lock_bound = i_cfg.lock_bound[15:LOCK_LSB];
+  assign lock_count = i_cfg.lock_count[15:LOCK_LSB];
 
   // bits 7:0 of LOCK_BOUND and LOCK_COUNT are not used
   logic unused_cfg;
   assign unused_cfg = ^{i_cfg.lock_bound[LOCK_LSB-1:0], i_cfg.lock_count[LOCK_LSB-1:0]};
-
-  // The select is a local register, so only the settings themselves
-  // arrive unrelated to this clock.
-  assign cfg_in_pad = CFG_PAD_W'(cfg_in);
-  assign slice_in   = cfg_in_pad[slice_r*SLICE_W+:SLICE_W];
-
-  agr_sync #(
-      .WIDTH      (SLICE_W),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE('0)
-  ) u_cfg_sync (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_d    (slice_in),
-      .o_q    (slice_sync)
-  );
-
-  // compare with the slice that was selected two cycles ago
-  assign slice_at   = slice_r - SLICE_INDEX_W'(SYNC_STAGES);
-  assign cfg_held   = CFG_PAD_W'(cfg_r);
-  assign slice_diff = slice_sync != cfg_held[slice_at*SLICE_W+:SLICE_W];
-  assign sweep_end  = slice_at == SLICE_INDEX_W'(SLICES - 1);
-
-  always_comb begin
-    cfg_merged = cfg_held;
-    cfg_merged[slice_at*SLICE_W+:SLICE_W] = slice_sync;
-    cfg_nxt = cfg_merged[CFG_W-1:0];
-  end
-
-  assign seen_nxt = ~sweep_end & (seen_r | slice_diff);
-  assign cfg_stable_nxt = ~slice_diff & (sweep_end ? ~seen_r : cfg_stable_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cfg_r        <= CFG_RESET;
-      slice_r      <= '0;
-      seen_r       <= 1'b1;
-      cfg_stable_r <= 1'b0;
-    end else begin
-      cfg_r        <= cfg_nxt;
-      slice_r      <= slice_r + 1'b1;
-      seen_r       <= seen_nxt;
-      cfg_stable_r <= cfg_stable_nxt;
-    end
-  end
-
-  assign cfg_stable = cfg_stable_r;
-  assign {kp_shift, ki_shift, lock_bound, lock_count} = cfg_r;
 
   // ==========================================================================
   // Registers
@@ -236,8 +139,7 @@ module agr_tfollow
 
   state_e state_r, state_nxt;
   logic snap_req_r, snap_req_nxt;
-  corr_t time_r, time_nxt;
-  logic [INCR_W-1:0] incr_r, incr_nxt;
+  corr_t time_r;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
   logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
   logic slip_r, slip_nxt;
@@ -245,7 +147,7 @@ module agr_tfollow
   logic [COUNT_W-1:0] count_r, count_nxt;
   logic locked_r, locked_nxt;
 
-  assign ctrl_rst_n = i_rst_n & core_rst_n_sync;
+  assign ctrl_rst_n = i_rst_n & i_core_rst_n;
 
   // the loop runs from the phase set on
   logic loop_run;
@@ -311,20 +213,21 @@ module agr_tfollow
   logic signed [INCR_W:0] prop_wide;
   logic signed [INTEG_TERM_W:0] integ_wide;
   logic signed [INCR_W-1:0] prop_term;
+  logic [INCR_W-1:0] incr;
   logic signed [INTEG_TERM_W-1:0] integ_term;
   logic signed [INTEG_TERM_W+1:0] integ_sum;
-  logic loop_on;
 
-  assign kp_used = (kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : kp_shift;
-  assign ki_used = (ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : ki_shift;
+  // The settings crossing raises smaller shifts to the minimum before the
+  // copy, which keeps the compare off the shift selects.
+  assign kp_used = kp_shift;
+  assign ki_used = ki_shift;
   assign prop_wide = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
   assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
-  assign loop_on = loop_run && cfg_stable;
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
-  assign prop_term = loop_on ? prop_wide[INCR_W:1] : '0;
-  assign incr_nxt = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
-      + INCR_W'(loop_on & prop_wide[0]);
+  assign prop_term = loop_run ? prop_wide[INCR_W:1] : '0;
+  assign incr = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
+      + INCR_W'(loop_run & prop_wide[0]);
 
   assign integ_term = integ_wide[INTEG_TERM_W:1];
   assign integ_sum = (INTEG_TERM_W + 2)'(integ_r) + (INTEG_TERM_W + 2)'(integ_term)
@@ -334,7 +237,7 @@ module agr_tfollow
     integ_nxt = integ_r;
     if (state_r == ST_WAIT) begin
       integ_nxt = '0;
-    end else if (state_r == ST_TRACK && cfg_stable) begin
+    end else if (state_r == ST_TRACK) begin
       if (integ_sum > (INTEG_TERM_W + 2)'($signed({1'b0, {(INTEG_W - 1) {1'b1}}}))) begin
         integ_nxt = {1'b0, {(INTEG_W - 1) {1'b1}}};
       end else if (integ_sum < (INTEG_TERM_W + 2)'($signed({1'b1, {(INTEG_W - 1) {1'b0}}}))) begin
@@ -426,9 +329,6 @@ module agr_tfollow
         count_nxt = lock_start;
         if (hold_sync || slip_r) begin
           state_nxt = ST_WAIT;
-        end else if (!cfg_stable) begin
-          count_nxt  = count_r;
-          locked_nxt = locked_r;
         end else if (in_bound) begin
           count_nxt  = count_r - COUNT_W'(!count_zero);
           locked_nxt = count_zero;
@@ -439,31 +339,37 @@ module agr_tfollow
   end
 
   // Counter. The low part takes the increment, the high part only its
-  // carry, in byte groups. Whether the high bits below each group are all
-  // ones is found from the registers while the low sum settles, so only an
-  // AND and a byte increment follow the carry.
+  // carry, in byte groups. Each group's increment and whether the high bits
+  // below it are all ones are found from the registers while the low sum
+  // settles, so only an AND and a select follow the carry.
   localparam int GROUP_W = 8;
   localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
   localparam int PAD_W = GROUPS * GROUP_W;
 
-  logic [ PAD_W-1:0] high;
+  logic  [ PAD_W-1:0] high;
+  logic  [ PAD_W-1:0] high_inc;
   // the padding above the counter is never read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ PAD_W-1:0] high_nxt;
+  logic  [ PAD_W-1:0] high_nxt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [GROUPS-1:0] group_carry;
+  logic  [GROUPS-1:0] group_carry;
+  corr_t              time_nxt;
 
-  assign low_sum   = {1'b0, time_r[LOW_W-1:0]} + (LOW_W + 1)'(incr_r);
+  // The increment lies between 1.5 and 3.6 ns, so the terms are summed at
+  // once, signed, and bit 18 of the sum is the carry into the high part.
+  assign low_sum = LOW_W'(time_r[LOW_W-1:0]) + (LOW_W + 1)'(INCR_NOMINAL_UNITS)
+      + (LOW_W + 1)'(integ_r) + (LOW_W + 1)'(prop_term) + (LOW_W + 1)'(loop_run & prop_wide[0]);
   assign low_carry = low_sum[LOW_W];
-  assign high      = PAD_W'(time_r[CORR_W-1:LOW_W]);
+  assign high = PAD_W'(time_r[CORR_W-1:LOW_W]);
 
   always_comb begin
     logic all_ones;
     all_ones = 1'b1;
     for (int group = 0; group < GROUPS; group++) begin
+      high_inc[group*GROUP_W+:GROUP_W] = high[group*GROUP_W+:GROUP_W] + 1'b1;
       group_carry[group] = low_carry & all_ones;
-      high_nxt[group*GROUP_W+:GROUP_W] =
-          high[group*GROUP_W+:GROUP_W] + GROUP_W'(group_carry[group]);
+      high_nxt[group*GROUP_W+:GROUP_W] = group_carry[group] ? high_inc[group*GROUP_W+:GROUP_W]
+          : high[group*GROUP_W+:GROUP_W];
       all_ones &= &high[group*GROUP_W+:GROUP_W];
     end
   end
@@ -493,7 +399,6 @@ module agr_tfollow
     if (!ctrl_rst_n) begin
       state_r    <= ST_WAIT;
       snap_req_r <= 1'b0;
-      incr_r     <= INCR_NOMINAL_UNITS;
       integ_r    <= '0;
       err_r      <= '0;
       slip_r     <= 1'b0;
@@ -503,7 +408,6 @@ module agr_tfollow
     end else begin
       state_r    <= state_nxt;
       snap_req_r <= snap_req_nxt;
-      incr_r     <= incr_nxt;
       integ_r    <= integ_nxt;
       err_r      <= err_nxt;
       slip_r     <= slip_nxt;
@@ -554,12 +458,6 @@ module agr_tfollow
   a_lock_reset :
   assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
 
-  // settings copy used only after a clean sweep
-  a_cfg_change_unused :
-  assert property (disable iff (!i_rst_n) past_valid_r && cfg_r != $past(cfg_r) |-> !cfg_stable_r);
-  a_cfg_use_at_sweep_end :
-  assert property (disable iff (!i_rst_n) $rose(cfg_stable_r) |-> $past(sweep_end && !seen_r));
-
   // counter monotonic modulo wrap, by exactly the increment
   corr_t time_past_r;
   logic [INCR_W-1:0] incr_past_r;
@@ -567,15 +465,17 @@ module agr_tfollow
 
   always_ff @(posedge i_clk) begin
     time_past_r <= time_r;
-    incr_past_r <= incr_r;
+    incr_past_r <= incr;
     jump_past_r <= load | align;
   end
 
   a_time_step :
   assert property (disable iff (!i_rst_n) past_valid_r && !jump_past_r
       |-> time_r - time_past_r == CORR_W'(incr_past_r));
+  a_gains_raised :
+  assert property (disable iff (!i_rst_n) kp_shift >= KP_SHIFT_MIN && ki_shift >= KI_SHIFT_MIN);
   a_incr_range :
-  assert property (disable iff (!ctrl_rst_n) incr_r > INCR_W'(100_000));
+  assert property (disable iff (!ctrl_rst_n) incr > INCR_W'(100_000));
   a_align_no_carry :
   assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
 `endif

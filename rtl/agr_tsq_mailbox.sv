@@ -7,6 +7,7 @@ module agr_tsq_mailbox
     // receive side
     input  logic        i_rx_clk,
     input  logic        i_rx_rst_n,
+    input  logic        i_rx_core_rst_n,
     input  logic        i_ts_valid,
     input  frame_desc_t i_ts_desc,
     input  corr_t       i_ts_corr,
@@ -38,7 +39,6 @@ module agr_tsq_mailbox
   // ==========================================================================
   // Receive side
   // ==========================================================================
-  logic                  core_rst_n_sync;
   logic                  run;
   logic  [RUN_DELAY-1:0] run_r;
   logic                  ready_r;
@@ -52,18 +52,9 @@ module agr_tsq_mailbox
   logic                  ack_r;
   held_t                 held_r;
 
-  agr_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_core_rst_sync (
-      .i_clk  (i_rx_clk),
-      .i_rst_n(i_rx_rst_n),
-      .i_d    (i_rst_n),
-      .o_q    (core_rst_n_sync)
-  );
-
-  assign run = i_rx_rst_n & core_rst_n_sync;
+  // The core reset level comes through the port's settings crossing, which
+  // holds the receive domain's one synchronizer of it.
+  assign run = i_rx_rst_n & i_rx_core_rst_n;
 
   agr_sync #(
       .WIDTH      (1),
@@ -103,15 +94,25 @@ module agr_tsq_mailbox
   end
 
   // read by the core only while the request is open
-  always_ff @(posedge i_rx_clk) begin
-    if (accept) begin
-      held_r.msg_type <= i_ts_desc.msg_type[1:0];
-      held_r.domain   <= i_ts_desc.domain;
-      held_r.seq_id   <= i_ts_desc.seq_id;
-      held_r.operand  <= i_ts_corr[OPERAND_LSB+:OPERAND_W];
-      held_r.epoch    <= i_ts_epoch;
-    end
-  end
+  held_t held_in;
+
+  assign held_in = '{
+          msg_type: i_ts_desc.msg_type[1:0],
+          domain: i_ts_desc.domain,
+          seq_id: i_ts_desc.seq_id,
+          operand: i_ts_corr[OPERAND_LSB+:OPERAND_W],
+          epoch: i_ts_epoch
+      };
+
+  agr_bank #(
+      .WIDTH($bits(held_t))
+  ) u_held (
+      .i_clk  (i_rx_clk),
+      .i_rst_n(run),
+      .i_en   (accept),
+      .i_d    (held_in),
+      .o_q    (held_r)
+  );
 
   // ==========================================================================
   // Core side
@@ -175,11 +176,15 @@ module agr_tsq_mailbox
   end
 
   // read by the queue only while full
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      entry_r <= held_r;
-    end
-  end
+  agr_bank #(
+      .WIDTH($bits(held_t))
+  ) u_entry (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (load),
+      .i_d    (held_r),
+      .o_q    (entry_r)
+  );
 
   assign o_valid = full_r;
   assign o_drop  = online & (drop_sync != drop_seen_r);
