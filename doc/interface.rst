@@ -169,8 +169,9 @@ The effect of a reset of one domain alone is given below.
    * - Core (i_rst_n)
      - Clears the time of day, the residence counter, the queue, all settings, counters and interrupt state.
        Every follower loses lock within three receive cycles and acquires again after the reset (section
-       9.5.7). Every port's ingress settings become invalid until a commit completes. Receive domains keep
-       running. A frame cut by the reset is not completed.
+       9.5.7). Every port's ingress settings become invalid within four receive cycles after the reset is
+       asserted and stay invalid until a commit completes. Receive domains keep running. A frame cut by the
+       reset is not completed.
    * - Receive (i_rx_rst_n[p])
      - Clears the ingress path and the follower of port p and makes its ingress settings invalid. Their
        values are not cleared, and none is used until a commit completes. The follower acquires again after

@@ -554,9 +554,16 @@ module tb_agr_regs #(
   // Any valid ingress set must be one the testbench committed, with the
   // follower settings of the same commit. While the set is not valid the
   // follower runs on the reset values.
+  // The core reset reaches a receive domain through its synchronizer, so the
+  // settings of before the reset may show valid for four receive cycles.
+  localparam int CORE_RESET_CROSSING = 4;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_monitor
+    logic [CORE_RESET_CROSSING-1:0] core_rst_seen = '0;
+
     always @(posedge rx_clk[p]) begin
-      if (rx_settings_valid[p] === 1'b1 && rx_rst_n[p] === 1'b1) begin
+      core_rst_seen <= {core_rst_seen[CORE_RESET_CROSSING-2:0], rst_n === 1'b1};
+      if (rx_settings_valid[p] === 1'b1 && rx_rst_n[p] === 1'b1 && &core_rst_seen) begin
         if (!((confirmed_ok[p] && rx_settings[p] === confirmed_rx[p] &&
                rx_tf_cfg[p] === confirmed_tf[p]) ||
               (pending_ok[p] && rx_settings[p] === pending_rx[p] &&
