@@ -461,7 +461,7 @@ The time formats are fixed for the whole design and are listed below.
    * - Time of day
      - 48-bit seconds, 30-bit nanoseconds below 10^9, 32-bit fraction in 2^-32 ns
    * - Increment
-     - 2-bit nanoseconds and 32-bit fraction per core cycle
+     - 2-bit nanoseconds and 32-bit fraction per core cycle, from 1 ns to 4 ns − 2^-32 ns
    * - PCS hint, latency
      - Unsigned, 2^-16 ns (hint 32 bits, latency 24 bits)
    * - Asymmetry
@@ -487,7 +487,8 @@ are listed below.
    * - Command
      - Effect
    * - Write PHC_INCR_NS
-     - The increment {NS, PHC_INCR_FRAC} is first added at edge E+1
+     - The increment {NS, PHC_INCR_FRAC} is first added at edge E+1. A write with NS = 0 is refused, and
+       the increment in force and both registers keep their values
    * - CAPTURE
      - The shadow seconds, nanoseconds and captured residence counter take the values visible in the
        access cycle (before E)
@@ -863,7 +864,8 @@ of the unit. No other reset affects it.
 
 In this section T_k is the time of day taken at core edge E_k and visible in cycle k, I is the increment in
 force and r is the largest slew amount per edge (PHC_SLEW_RATE in nanoseconds, zero when no slew runs).
-The unit works on T and I truncated to 2^-8 ns. Its rules assume an increment from 1 ns to 4 ns.
+The unit works on T and I truncated to 2^-8 ns. Its rules hold over the whole range of the increment
+(section 9.1).
 
 Output edges
 ------------
@@ -1576,7 +1578,7 @@ The time-of-day clock registers are listed below.
      - PHC_INCR_NS
      - RW
      - 0x2
-     - Increment nanoseconds. A write applies {NS, PHC_INCR_FRAC}
+     - Increment nanoseconds. An accepted write applies {NS, PHC_INCR_FRAC}
    * - 0x110
      - PHC_SEC_HI
      - RW
@@ -1678,7 +1680,7 @@ The time-of-day clock registers are listed below.
      - NS
      - RW
      - 2
-     - Increment nanoseconds
+     - Increment nanoseconds, 1 to 3
 
 .. list-table:: PHC_SEC_HI fields
    :header-rows: 1
@@ -1725,6 +1727,7 @@ The time-of-day clock registers are listed below.
 A PHC write is refused in the cases below:
 
 * a PHC_CMD write with more than one command bit set;
+* a PHC_INCR_NS write with NS = 0;
 * LOAD or STEP while a load or step is pending;
 * CAPTURE, or a write to PHC_SEC_HI, PHC_SEC_LO or PHC_NSEC, while a load or step is pending;
 * LOAD or STEP with shadow nanoseconds of 10^9 or more.

@@ -122,5 +122,3 @@ figures are in the README.
      - Those seeds put an error character on domainNumber, which cuts no field. The testbench's reference
        expects the domain byte from before the error, and the path reports 0xFE from the line. The
        specification does not say which is right. make test runs seed 1 only.
-   * - The event unit's rules assume an increment from 1 ns to 4 ns
-     - Below about 0.33 ns a capture could read 10^9 ns. The increment register allows smaller values.

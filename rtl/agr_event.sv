@@ -568,6 +568,37 @@ module agr_event
   assert property (pps_level_nxt
       == ((40'(tod_fine) + 40'(lead_fine)) >= (40'(NSEC_PER_SEC) << FINE_W)));
 
+  // compares and capture against plain wide arithmetic
+  localparam logic [40:0] CHECK_SECOND = 41'(NSEC_PER_SEC) << FINE_W;
+
+  logic [40:0] check_ahead;
+  logic [40:0] check_target;
+  logic check_reached;
+  logic signed [40:0] check_capture;
+  logic check_borrow;
+  logic [40:0] check_capture_fine;
+  tsq_time_t check_capture_time;
+
+  assign check_ahead = 41'(tod_fine) + 41'(lead_fine);
+  assign check_target = 41'({strobe_nsec_r, {FINE_W{1'b0}}});
+  assign check_reached = sec_behind | (sec_same & (check_ahead >= check_target))
+      | (sec_next & (check_ahead >= CHECK_SECOND + check_target));
+  assign check_capture = 41'(tod_fine) + 41'(ROUND_HALF) - 41'(lag_fine);
+  assign check_borrow = check_capture < 0;
+  assign check_capture_fine = check_borrow ? check_capture + CHECK_SECOND : check_capture;
+  assign check_capture_time = '{
+          sec: i_tod.sec[1:0] - 2'(check_borrow),
+          nsec: NSEC_W'(check_capture_fine >> FINE_W)
+      };
+
+  a_incr_range :
+  assert property (i_incr.nsec != '0);
+  a_reached :
+  assert property (i_tod.nsec < NSEC_PER_SEC |-> reached_nxt == check_reached);
+  a_capture_time :
+  assert property (i_tod.nsec < NSEC_PER_SEC |-> capture_time_nxt == check_capture_time
+      && capture_time_nxt.nsec < NSEC_PER_SEC);
+
   // register access
   a_access_one :
   assert property (!(i_reg.wr && i_reg.rd));

@@ -144,6 +144,7 @@ module agr_phc
   logic shadow_nsec_bad;
   logic cmd_refused;
   logic shadow_word;
+  logic incr_ns_zero;
   logic reg_write;
 
   assign reg_word = reg_word_e'(i_reg.addr[5:2]);
@@ -159,6 +160,7 @@ module agr_phc
       | (cmd_jump & (jump_pending | shadow_nsec_bad))
       | (cmd[CMD_CAPTURE] & jump_pending);
   assign shadow_word = (reg_word == REG_SEC_HI) | (reg_word == REG_SEC_LO) | (reg_word == REG_NSEC);
+  assign incr_ns_zero = i_reg.wdata[INCR_NS_W-1:0] == '0;
 
   always_comb begin
     o_reg_err = 1'b0;
@@ -168,6 +170,8 @@ module agr_phc
       o_reg_err = cmd_refused;
     end else if (i_reg.wr && shadow_word) begin
       o_reg_err = jump_pending;
+    end else if (i_reg.wr && reg_word == REG_INCR_NS) begin
+      o_reg_err = incr_ns_zero;
     end
   end
 
@@ -753,6 +757,10 @@ module agr_phc
   assert property (!(i_reg.wr && i_reg.rd));
   a_err_access :
   assert property (o_reg_err |-> reg_access);
+
+  // increment from 1 ns to 4 ns less one fraction unit
+  a_incr_range :
+  assert property (incr_r.nsec != '0);
 `endif
 
 endmodule

@@ -25,6 +25,13 @@ module tb_agr_phc;
   localparam logic [11:0] A_SLEW_TOTAL = 12'h124;
   localparam logic [11:0] A_SLEW_RATE = 12'h128;
 
+  localparam logic [11:0] A_PPS_WIDTH = 12'h1C0;
+  localparam logic [11:0] A_STROBE_SEC = 12'h1C4;
+  localparam logic [11:0] A_STROBE_NSEC = 12'h1C8;
+  localparam logic [11:0] A_STROBE_PERIOD = 12'h1CC;
+  localparam logic [11:0] A_STROBE_CTRL = 12'h1D0;
+  localparam logic [11:0] A_EVENT_CTRL = 12'h1D4;
+
   localparam logic [31:0] C_CAPTURE = 32'h1;
   localparam logic [31:0] C_LOAD = 32'h2;
   localparam logic [31:0] C_STEP = 32'h4;
@@ -52,6 +59,7 @@ module tb_agr_phc;
   logic     [SNAP_PORTS-1:0] snap_req;
   logic     [SNAP_PORTS-1:0] snap_ack;
   corr_t                     snap;
+  incr_t                     incr;
 
   agr_phc #(
       .NUM_PORTS(SNAP_PORTS)
@@ -62,6 +70,7 @@ module tb_agr_phc;
       .o_reg_rdata (rdata),
       .o_reg_err   (err),
       .o_tod       (tod),
+      .o_incr      (incr),
       .o_res       (res),
       .o_res_gray  (res_gray),
       .o_epoch_gray(epoch_gray),
@@ -69,6 +78,44 @@ module tb_agr_phc;
       .i_snap_req  (snap_req),
       .o_snap_ack  (snap_ack),
       .o_snap      (snap)
+  );
+
+  // event unit on the same time of day
+  reg_req_t                     ev_req;
+  logic      [            31:0] ev_rdata;
+  logic                         ev_err;
+  epoch_t                       ev_epoch;
+  logic      [EVENT_INPUTS-1:0] ev_in;
+  logic                         ev_pps;
+  logic                         ev_strobe;
+  logic      [EVENT_INPUTS-1:0] ev_capture_valid;
+  tsq_time_t [EVENT_INPUTS-1:0] ev_capture_time;
+  epoch_t    [EVENT_INPUTS-1:0] ev_capture_epoch;
+  logic                         ev_pps_irq;
+  logic                         ev_disarm;
+  logic                         ev_irq;
+
+  assign ev_epoch = {epoch_gray[1], ^epoch_gray};
+
+  agr_event event_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_reg          (ev_req),
+      .o_reg_rdata    (ev_rdata),
+      .o_reg_err      (ev_err),
+      .i_tod          (tod),
+      .i_incr         (incr),
+      .i_epoch        (ev_epoch),
+      .i_step_pulse   (step_pulse),
+      .i_event        (ev_in),
+      .o_pps          (ev_pps),
+      .o_strobe       (ev_strobe),
+      .o_capture_valid(ev_capture_valid),
+      .o_capture_time (ev_capture_time),
+      .o_capture_epoch(ev_capture_epoch),
+      .o_pps_irq      (ev_pps_irq),
+      .o_strobe_disarm(ev_disarm),
+      .o_event_irq    (ev_irq)
   );
 
   initial begin
@@ -133,6 +180,7 @@ module tb_agr_phc;
   int n_refuse_capture_pending;
   int n_refuse_shadow_pending;
   int n_refuse_nsec;
+  int n_refuse_incr_zero;
   int n_refuse_unmapped;
   int n_res_top_carry;
   int n_snap_captures;
@@ -272,6 +320,10 @@ module tb_agr_phc;
       if (m_pending && count) n_refuse_shadow_pending++;
       return m_pending;
     end
+    if (offset == A_INCR_NS && wdata[1:0] == 2'd0) begin
+      if (count) n_refuse_incr_zero++;
+      return 1;
+    end
     return 0;
   endfunction
 
@@ -339,11 +391,11 @@ module tb_agr_phc;
     // coverage of second changes
     if (!fire) begin
       if (m_sec() == sec_before + 48'd1) n_roll_up++;
-      if (m_sec() == sec_before - 48'd1) n_roll_down++;
       if (sec_before == '1 && m_sec() == '0) n_sec_wrap++;
       if (sec_before == '0 && m_sec() == '1) n_sec_wrap++;
     end else if (!m_pending_load) begin
       if (m_sec() != sec_before + m_sh_sec) n_step_cross++;
+      if (m_sh_nsec >= 30'd999_999_744 && m_sec() == sec_before + m_sh_sec) n_roll_down++;
       if (m_sh_sec[47]) n_step_back++;
       if (m_sec() < sec_before && !m_sh_sec[47]) n_sec_wrap++;
     end
@@ -399,6 +451,166 @@ module tb_agr_phc;
   // ==========================================================================
   int cycle_count;
   string phase;
+
+  // ==========================================================================
+  // Event unit rules
+  // ==========================================================================
+  // While ev_watch is set, the 1PPS, strobe and capture outputs of the event
+  // unit are checked against the rules of the specification, evaluated on
+  // the model time of day in 2^-8 ns.
+  localparam logic [127:0] FINE_PER_S = NS_PER_S << 8;
+
+  typedef struct {
+    int           cycle;
+    logic [127:0] tau10;
+    logic [1:0]   epoch;
+    logic [127:0] value;
+    bit           tie;
+  } ev_capture_t;
+
+  bit ev_watch;
+  bit ev_ahead_valid;
+  bit ev_ahead_prev;
+  bit ev_armed;
+  logic [127:0] ev_target;
+  logic [127:0] ev_period;
+  int ev_pps_due[$];
+  logic [127:0] ev_pps_second[$];
+  int ev_strobe_due[$];
+  logic [127:0] ev_strobe_target[$];
+  ev_capture_t ev_changes[$];
+  ev_capture_t ev_captures[$];
+
+  int n_ev_pps;
+  int n_ev_strobe;
+  int n_ev_capture;
+  int n_ev_capture_borrow;
+  int n_ev_capture_tie;
+
+  function automatic logic [127:0] m_incr_fine();
+    return {118'd0, m_incr_ns, m_incr_frac[31:24]};
+  endfunction
+
+  function automatic logic [127:0] m_lead_fine();
+    return 2 * m_incr_fine() + m_incr_fine() / 2;
+  endfunction
+
+  // pulse edge error against its target, within -I/2 and I/2 + 1/64 ns
+  task automatic check_edge(input string what, input logic [127:0] target);
+    logic signed [127:0] error;
+    logic signed [127:0] incr;
+    logic signed [127:0] late_bound;
+    error = m_time - target;
+    incr = m_incr();
+    late_bound = incr / 2 + (128'sd1 <<< 26);
+    if (2 * error < -incr || error >= late_bound) begin
+      fail($sformatf("%s edge %0d units from its target at increment %0h", what, error, incr));
+    end
+  endtask
+
+  task automatic event_monitor();
+    logic [127:0] fine;
+    logic [127:0] half_fine;
+    bit ahead;
+    bit due;
+    logic [EVENT_INPUTS-1:0] capture_due;
+    ev_capture_t change;
+    if (!ev_watch) return;
+
+    // pulses and captures due in this cycle
+    due = ev_pps_due.size() != 0 && ev_pps_due[0] == cycle_count;
+    if (ev_pps !== due) fail($sformatf("o_pps %b expected %b", ev_pps, due));
+    if (due) begin
+      check_edge("1PPS", ev_pps_second[0]);
+      void'(ev_pps_due.pop_front());
+      void'(ev_pps_second.pop_front());
+      n_ev_pps++;
+    end
+    due = ev_strobe_due.size() != 0 && ev_strobe_due[0] == cycle_count;
+    if (ev_strobe !== due) fail($sformatf("o_strobe %b expected %b", ev_strobe, due));
+    if (due) begin
+      check_edge("strobe", ev_strobe_target[0]);
+      void'(ev_strobe_due.pop_front());
+      void'(ev_strobe_target.pop_front());
+      n_ev_strobe++;
+    end
+    capture_due = '0;
+    if (ev_captures.size() != 0 && ev_captures[0].cycle == cycle_count) capture_due[0] = 1'b1;
+    if (ev_capture_valid !== capture_due) begin
+      fail($sformatf("capture valid %b expected %b", ev_capture_valid, capture_due));
+    end
+    if (capture_due[0]) begin
+      check_capture(ev_captures.pop_front());
+      n_ev_capture++;
+    end
+
+    // 1PPS decision on this cycle's time
+    fine  = (m_time >> 24) % FINE_PER_S;
+    ahead = fine + m_lead_fine() >= FINE_PER_S;
+    if (ev_ahead_valid && ahead && !ev_ahead_prev && !m_pulse) begin
+      ev_pps_due.push_back(cycle_count + 2);
+      ev_pps_second.push_back((128'(m_sec()) + 128'd1) * UNITS_PER_S);
+    end
+    ev_ahead_prev  = ahead;
+    ev_ahead_valid = 1'b1;
+
+    // strobe decision
+    if (ev_armed && (m_time >> 24) + m_lead_fine() >= (ev_target >> 24)) begin
+      ev_strobe_due.push_back(cycle_count + 2);
+      ev_strobe_target.push_back(ev_target);
+      ev_target = ev_target + ev_period;
+      if (ev_period == '0) ev_armed = 1'b0;
+    end
+
+    // an input change two cycles back is captured on this cycle's time
+    if (ev_changes.size() != 0 && ev_changes[0].cycle + 2 == cycle_count) begin
+      change = ev_changes.pop_front();
+      half_fine = 2 * (m_time >> 24) - 3 * m_incr_fine() + 128'd256;
+      change.value = half_fine / 512;
+      change.tie = half_fine % 512 == 0;
+      change.epoch = m_epoch;
+      change.cycle = cycle_count + 1;
+      if (change.value / NS_PER_S < 128'(m_sec())) n_ev_capture_borrow++;
+      ev_captures.push_back(change);
+    end
+  endtask
+
+  // C = T - 1.5 I rounded to the nanosecond, a tie either way, and within
+  // I/2 + 0.5 ns + 1/128 ns of the change
+  task automatic check_capture(input ev_capture_t expected);
+    logic [127:0] value;
+    logic signed [127:0] error10;
+    logic signed [127:0] bound10;
+    bit match;
+    match = 0;
+    for (int option = 0; option < 2; option++) begin
+      value = expected.value - 128'(option);
+      if (option == 1 && !expected.tie) continue;
+      if (ev_capture_time[0].nsec == 30'(value % NS_PER_S)
+          && ev_capture_time[0].sec == 2'(value / NS_PER_S)) begin
+        match = 1;
+        if (option == 1) n_ev_capture_tie++;
+        break;
+      end
+    end
+    if (!match) begin
+      fail($sformatf(
+           "capture %0d.%09d expected %0d ns",
+           ev_capture_time[0].sec,
+           ev_capture_time[0].nsec,
+           expected.value
+           ));
+    end
+    if (ev_capture_epoch[0] !== expected.epoch) begin
+      fail($sformatf("capture epoch %0d expected %0d", ev_capture_epoch[0], expected.epoch));
+    end
+    error10 = value * UNITS_PER_NS * 10 - expected.tau10;
+    if (error10 < 0) error10 = -error10;
+    bound10 = 10 * (m_incr() / 2 + (128'd1 << 31) + (128'd1 << 25));
+    if (error10 > bound10) begin
+      fail($sformatf("capture %0d ns off the change by %0d tenth units", value, error10));
+    end
+  endtask
 
   task automatic fail(input string what);
     $display("tb_agr_phc: %s, cycle %0d: %s", phase, cycle_count, what);
@@ -456,12 +668,15 @@ module tb_agr_phc;
     if (read && !expect_err && rdata !== m_read(addr)) begin
       fail($sformatf("read %03h gave %08h expected %08h", addr, rdata, m_read(addr)));
     end
+    if (ev_req.wr && ev_err !== 1'b0) fail($sformatf("event write %03h refused", ev_req.addr));
     m_edge_step(write, read, addr, wdata);
     @(posedge clk);
     #1;
     req = '0;
+    ev_req = '0;
     cycle_count++;
     check_outputs();
+    event_monitor();
   endtask
 
   task automatic idle(input int cycles);
@@ -527,8 +742,9 @@ module tb_agr_phc;
   endtask
 
   task automatic apply_reset(input int cycles);
-    rst_n = 1'b0;
-    req   = '0;
+    rst_n  = 1'b0;
+    req    = '0;
+    ev_req = '0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -559,11 +775,11 @@ module tb_agr_phc;
     set_incr(2'd1, 32'h0000_0001);
     write_ok(A_INCR_FRAC, 32'hFFFF_FFFF);
     for (int index = 0; index < 6; index++) begin
-      write_ok(A_INCR_NS, 32'(index % 4));
+      write_reg(A_INCR_NS, 32'(index % 4));
     end
     idle(8);
-    // zero increment holds the time still
-    set_incr(2'd0, 32'h0);
+    // smallest increment
+    set_incr(2'd1, 32'h0);
     idle(5);
     set_incr(2'd2, 32'h8F5C_28F6);
     idle(5);
@@ -620,32 +836,34 @@ module tb_agr_phc;
   endtask
 
   task automatic test_slew_rollover();
-    // a negative slew with no increment runs the time back over a second
-    set_incr(2'd0, 32'h0);
-    load_time(48'd20, 30'd0);
+    // the largest negative slew at the smallest increment, over a second
+    set_incr(2'd1, 32'h0);
+    load_time(48'd20, 30'd999_999_990);
     write_ok(A_SLEW_RATE, 32'h7FFF_FFFF);
-    write_ok(A_SLEW_TOTAL, 32'hFFFF_FFFD);
+    write_ok(A_SLEW_TOTAL, 32'hFFFF_FFF0);
     write_ok(A_CMD, C_SLEW);
-    idle(4);
-    // a folded step that lands below zero while the time runs backward
+    idle(24);
+    // folded steps that land below zero under that slew
     write_ok(A_SLEW_TOTAL, 32'hFFFF_FF00);
     write_ok(A_CMD, C_SLEW);
     load_time(48'd30, 30'd100);
-    set_shadow(48'd2, 30'd999_999_900);
+    set_shadow(48'd2, 30'd999_999_800);
     write_ok(A_CMD, C_STEP);
     wait_idle();
     set_shadow(48'd2, 30'd0);
     write_ok(A_CMD, C_STEP);
     wait_idle();
+    load_time(48'd31, 30'd10);
     set_shadow(48'd2, 30'd999_999_999);
     write_ok(A_CMD, C_STEP);
     wait_idle();
+    load_time(48'd32, 30'd0);
     set_shadow(48'hFFFF_FFFF_FFFF, 30'd999_999_800);
     write_ok(A_CMD, C_STEP);
     wait_idle();
     idle(10);
-    // small increment under a larger negative slew
-    set_incr(2'd0, 32'h1000_0000);
+    // smallest increment under a larger negative slew
+    set_incr(2'd1, 32'h0000_0001);
     idle(10);
     // positive slew, replaced while it runs, rate changed while it runs
     set_incr(2'd2, 32'h8F5C_28F6);
@@ -1004,6 +1222,175 @@ module tb_agr_phc;
   endtask
 
   // ==========================================================================
+  // Increment bounds
+  // ==========================================================================
+  function automatic logic [127:0] tod_units(input tod_t value);
+    return 128'(value.sec) * UNITS_PER_S + 128'(value.nsec) * UNITS_PER_NS + 128'(value.frac);
+  endfunction
+
+  // the time of day advances by each given increment at one edge
+  task automatic expect_advance(input logic [127:0] start_time, input logic [33:0] increment);
+    logic [127:0] advance;
+    advance = tod_units(tod) - start_time;
+    if (advance != 128'(increment)) begin
+      fail($sformatf("time of day advanced by %0h, written increment %0h", advance, increment));
+    end
+  endtask
+
+  // A write at edge E is added first at E+1, the edge before adds the old one.
+  task automatic apply_incr(input logic [1:0] nsec, input logic [31:0] frac);
+    logic [127:0] start_time;
+    logic [ 33:0] old_incr;
+    old_incr = {incr.nsec, incr.frac};
+    write_ok(A_INCR_FRAC, frac);
+    start_time = tod_units(tod);
+    write_ok(A_INCR_NS, {30'd0, nsec});
+    expect_advance(start_time, old_incr);
+    for (int index = 0; index < 3; index++) begin
+      start_time = tod_units(tod);
+      idle(1);
+      expect_advance(start_time, {nsec, frac});
+    end
+  endtask
+
+  task automatic test_increment_bounds();
+    logic [127:0] start_time;
+    apply_reset(3);
+    load_time(48'd3, 30'd999_999_950);
+    apply_incr(2'd1, 32'h0);
+    apply_incr(2'd3, 32'hFFFF_FFFF);
+    apply_incr(2'd1, 32'h0);
+    apply_incr(2'd3, 32'hFFFF_FFFF);
+
+    // NS = 0 is refused, whatever the upper bits and the staged fraction
+    write_ok(A_INCR_FRAC, 32'h0);
+    for (int index = 0; index < 3; index++) begin
+      start_time = tod_units(tod);
+      write_refused(A_INCR_NS, (index == 0) ? 32'h0 : ((index == 1) ? 32'hFFFF_FFFC : 32'h4));
+      expect_advance(start_time, 34'h3_FFFF_FFFF);
+      read_reg(A_INCR_NS);
+      read_reg(A_INCR_FRAC);
+    end
+    for (int index = 0; index < 4; index++) begin
+      start_time = tod_units(tod);
+      idle(1);
+      expect_advance(start_time, 34'h3_FFFF_FFFF);
+    end
+    apply_incr(2'd1, 32'h0);
+    write_refused(A_INCR_NS, 32'h0);
+    for (int index = 0; index < 4; index++) begin
+      start_time = tod_units(tod);
+      idle(1);
+      expect_advance(start_time, 34'h1_0000_0000);
+    end
+    set_incr(2'd2, 32'h8F5C_28F6);
+  endtask
+
+  // ==========================================================================
+  // Event unit at both ends of the increment
+  // ==========================================================================
+  task automatic event_write(input logic [11:0] addr, input logic [31:0] wdata);
+    ev_req.wr = 1'b1;
+    ev_req.rd = 1'b0;
+    ev_req.addr = addr;
+    ev_req.wdata = wdata;
+    idle(1);
+  endtask
+
+  // An input change at a point within the current cycle, 2 to 9 tenths of
+  // the clock period after its edge.
+  task automatic event_change(input int tenths);
+    ev_capture_t change;
+    logic level;
+    level = ~ev_in[0];
+    change.cycle = cycle_count;
+    change.tau10 = m_time * 10 + m_incr() * 128'(tenths);
+    if (level) ev_changes.push_back(change);
+    fork
+      begin
+        automatic logic held = level;
+        automatic int   wait_time = tenths - 1;
+        #(wait_time);
+        ev_in[0] = held;
+      end
+    join_none
+  endtask
+
+  task automatic event_arm(input logic [31:0] sec, input logic [29:0] nsec,
+                           input logic [29:0] period);
+    event_write(A_STROBE_SEC, sec);
+    event_write(A_STROBE_NSEC, {2'd0, nsec});
+    event_write(A_STROBE_PERIOD, {2'd0, period});
+    ev_target = 128'(sec) * UNITS_PER_S + 128'(nsec) * UNITS_PER_NS;
+    ev_period = 128'(period) * UNITS_PER_NS;
+    if ((m_time >> 24) + m_lead_fine() >= (ev_target >> 24)) fail("strobe start already reached");
+    ev_armed = 1'b1;
+    event_write(A_STROBE_CTRL, 32'h1);
+  endtask
+
+  task automatic event_disarm();
+    int edge_cycle;
+    edge_cycle = cycle_count + 1;
+    ev_armed   = 1'b0;
+    while (ev_strobe_due.size() != 0 && ev_strobe_due[$] >= edge_cycle) begin
+      void'(ev_strobe_due.pop_back());
+      void'(ev_strobe_target.pop_back());
+    end
+    event_write(A_STROBE_CTRL, 32'h0);
+  endtask
+
+  // target a whole number of nanoseconds after the current time of day
+  task automatic event_arm_after(input int nanoseconds, input logic [29:0] period);
+    logic [127:0] target;
+    target = m_time / UNITS_PER_NS + 128'(nanoseconds);
+    event_arm(32'(target / NS_PER_S), 30'(target % NS_PER_S), period);
+  endtask
+
+  task automatic event_run(input logic [1:0] nsec, input logic [31:0] frac);
+    set_incr(nsec, frac);
+    load_time(48'd10, 30'd999_999_700);
+    ev_ahead_valid = 1'b0;
+    ev_watch = 1'b1;
+    idle(2);
+
+    // 1PPS and a strobe across a second, captures at every tenth of a cycle
+    event_arm(32'd10, 30'd999_999_800, 30'd37);
+    for (int index = 0; index < 120; index++) begin
+      event_change(2 + index % 8);
+      idle(3 + rnd(3));
+    end
+    event_disarm();
+
+    // a single pulse
+    event_arm_after(100, 30'd0);
+    idle(110);
+
+    // captures close around the next second
+    load_time(48'd11, 30'd999_999_900);
+    for (int index = 0; index < 60; index++) begin
+      event_change(2 + rnd(8));
+      idle(3);
+    end
+    idle(4);
+    if (ev_armed || ev_pps_due.size() != 0 || ev_strobe_due.size() != 0
+        || ev_changes.size() != 0 || ev_captures.size() != 0) begin
+      fail("event unit outputs still outstanding");
+    end
+    ev_watch = 1'b0;
+  endtask
+
+  task automatic test_event_ends();
+    apply_reset(3);
+    event_write(A_PPS_WIDTH, 32'd1);
+    event_write(A_EVENT_CTRL, 32'h1);
+    idle(4);
+    event_run(2'd1, 32'h0);
+    event_run(2'd3, 32'hFFFF_FFFF);
+    event_run(2'd2, 32'h8F5C_28F6);
+    apply_reset(3);
+  endtask
+
+  // ==========================================================================
   // Random sequences
   // ==========================================================================
   function automatic logic [29:0] random_nsec();
@@ -1098,6 +1485,7 @@ module tb_agr_phc;
     n_refuse_capture_pending = 0;
     n_refuse_shadow_pending = 0;
     n_refuse_nsec = 0;
+    n_refuse_incr_zero = 0;
     n_refuse_unmapped = 0;
     n_res_top_carry = 0;
     n_snap_captures = 0;
@@ -1107,6 +1495,15 @@ module tb_agr_phc;
     n_snap_abandoned = 0;
     n_snap_reset_busy = 0;
     foreach (n_snap_port[port]) n_snap_port[port] = 0;
+    n_ev_pps = 0;
+    n_ev_strobe = 0;
+    n_ev_capture = 0;
+    n_ev_capture_borrow = 0;
+    n_ev_capture_tie = 0;
+    ev_watch = 0;
+    ev_armed = 0;
+    ev_req = '0;
+    ev_in = '0;
 
     apply_reset(5);
     phase = "reset_values";
@@ -1127,6 +1524,10 @@ module tb_agr_phc;
     test_refusals();
     phase = "largest_increment";
     test_largest_increment();
+    phase = "increment_bounds";
+    test_increment_bounds();
+    phase = "event_ends";
+    test_event_ends();
     phase = "residence_carries";
     test_residence_carries();
     phase = "reset_in_traffic";
@@ -1137,7 +1538,7 @@ module tb_agr_phc;
     test_random();
 
     require(n_roll_up, "second rollover forward");
-    require(n_roll_down, "second rollover backward");
+    require(n_roll_down, "folded step that stays within its second");
     require(n_step_cross, "step across a second boundary");
     require(n_step_back, "negative step");
     require(n_sec_wrap, "seconds wrap");
@@ -1151,6 +1552,7 @@ module tb_agr_phc;
     require(n_refuse_capture_pending, "refusal: capture while pending");
     require(n_refuse_shadow_pending, "refusal: shadow write while pending");
     require(n_refuse_nsec, "refusal: shadow nanoseconds out of range");
+    require(n_refuse_incr_zero, "refusal: increment nanoseconds zero");
     require(n_refuse_unmapped, "refusal: unmapped word");
     require(n_res_top_carry, "residence carry into the top group");
     require(n_snap_captures, "snapshot capture");
@@ -1160,6 +1562,10 @@ module tb_agr_phc;
     require(n_snap_abandoned, "snapshot request given up");
     require(n_snap_reset_busy, "core reset during a snapshot handshake");
     foreach (n_snap_port[port]) require(n_snap_port[port], $sformatf("snapshot on port %0d", port));
+    require(n_ev_pps, "1PPS pulse");
+    require(n_ev_strobe, "strobe pulse");
+    require(n_ev_capture, "event capture");
+    require(n_ev_capture_borrow, "event capture borrowing from the seconds");
     $display("TEST PASSED agr_phc");
     $finish;
   end
