@@ -13,6 +13,7 @@ rtl/agr_fcs.sv
 rtl/agr_place.sv
 rtl/agr_edit.sv
 rtl/agr_path.sv
+rtl/agr_reg_decode.sv
 rtl/agr_phc.sv
 rtl/agr_event.sv
 rtl/agr_regs.sv

@@ -104,42 +104,51 @@ module agr_event
   // ==========================================================================
   // Access decode and refusals
   // ==========================================================================
-  reg_word_e reg_word;
-  logic reg_access;
-  logic reg_mapped;
+  localparam int REG_WORD_W = 3;
+  localparam int REG_WORDS = int'(REG_EVENT_CTRL) + 1;
+
   logic armed;
   nsec_t nsec_written;
   logic nsec_bad;
   logic period_bad;
-  logic target_word;
-  logic reg_write;
+  logic [REG_WORDS-1:0] reg_refuse;
+  logic [REG_WORDS-1:0][31:0] reg_rdata;
+  logic [REG_WORDS-1:0] reg_write;
 
-  assign reg_word = reg_word_e'(i_reg.addr[4:2]);
-  assign reg_access = i_reg.wr | i_reg.rd;
-  assign reg_mapped = i_reg.addr[4:2] <= REG_EVENT_CTRL;
   assign armed = strobe_state_r != STROBE_IDLE;
 
   assign nsec_written = i_reg.wdata[NSEC_W-1:0];
   assign nsec_bad = nsec_written >= NSEC_PER_SEC;
   assign period_bad = ((nsec_written != '0) && (nsec_written < MIN_PERIOD))
       || (nsec_written > NSEC_PER_SEC);
-  assign target_word = (reg_word == REG_STROBE_SEC) | (reg_word == REG_STROBE_NSEC)
-      | (reg_word == REG_STROBE_PERIOD);
 
+  // refusals and read data by word
   always_comb begin
-    o_reg_err = 1'b0;
-    if (reg_access && !reg_mapped) begin
-      o_reg_err = 1'b1;
-    end else if (i_reg.wr && target_word && armed) begin
-      o_reg_err = 1'b1;
-    end else if (i_reg.wr && reg_word == REG_STROBE_NSEC) begin
-      o_reg_err = nsec_bad;
-    end else if (i_reg.wr && reg_word == REG_STROBE_PERIOD) begin
-      o_reg_err = period_bad;
-    end
+    reg_refuse = '0;
+    reg_refuse[REG_STROBE_SEC] = armed;
+    reg_refuse[REG_STROBE_NSEC] = armed | nsec_bad;
+    reg_refuse[REG_STROBE_PERIOD] = armed | period_bad;
+
+    reg_rdata = '0;
+    reg_rdata[REG_PPS_WIDTH] = 32'(pps_width_r);
+    reg_rdata[REG_STROBE_SEC] = strobe_sec_r;
+    reg_rdata[REG_STROBE_NSEC] = 32'(strobe_nsec_r);
+    reg_rdata[REG_STROBE_PERIOD] = 32'(strobe_period_r);
+    reg_rdata[REG_STROBE_CTRL] = 32'(armed);
+    reg_rdata[REG_EVENT_CTRL] = 32'({event_falling_r, event_enable_r});
   end
 
-  assign reg_write = i_reg.wr & ~o_reg_err;
+  agr_reg_decode #(
+      .WORD_W(REG_WORD_W),
+      .WORDS (REG_WORDS)
+  ) u_decode (
+      .i_reg   (i_reg),
+      .i_refuse(reg_refuse),
+      .i_rdata (reg_rdata),
+      .o_write (reg_write),
+      .o_rdata (o_reg_rdata),
+      .o_err   (o_reg_err)
+  );
 
   // accepted writes
   logic write_pps_width;
@@ -151,30 +160,14 @@ module agr_event
   logic arm_write;
   logic disarm_write;
 
-  assign write_pps_width = reg_write & (reg_word == REG_PPS_WIDTH);
-  assign write_strobe_sec = reg_write & (reg_word == REG_STROBE_SEC);
-  assign write_strobe_nsec = reg_write & (reg_word == REG_STROBE_NSEC);
-  assign write_strobe_period = reg_write & (reg_word == REG_STROBE_PERIOD);
-  assign write_strobe_ctrl = reg_write & (reg_word == REG_STROBE_CTRL);
-  assign write_event_ctrl = reg_write & (reg_word == REG_EVENT_CTRL);
+  assign write_pps_width = reg_write[REG_PPS_WIDTH];
+  assign write_strobe_sec = reg_write[REG_STROBE_SEC];
+  assign write_strobe_nsec = reg_write[REG_STROBE_NSEC];
+  assign write_strobe_period = reg_write[REG_STROBE_PERIOD];
+  assign write_strobe_ctrl = reg_write[REG_STROBE_CTRL];
+  assign write_event_ctrl = reg_write[REG_EVENT_CTRL];
   assign arm_write = write_strobe_ctrl & i_reg.wdata[0];
   assign disarm_write = write_strobe_ctrl & ~i_reg.wdata[0];
-
-  // ==========================================================================
-  // Register read
-  // ==========================================================================
-  always_comb begin
-    o_reg_rdata = '0;
-    case (reg_word)
-      REG_PPS_WIDTH:     o_reg_rdata = 32'(pps_width_r);
-      REG_STROBE_SEC:    o_reg_rdata = strobe_sec_r;
-      REG_STROBE_NSEC:   o_reg_rdata = 32'(strobe_nsec_r);
-      REG_STROBE_PERIOD: o_reg_rdata = 32'(strobe_period_r);
-      REG_STROBE_CTRL:   o_reg_rdata = 32'(armed);
-      REG_EVENT_CTRL:    o_reg_rdata = 32'({event_falling_r, event_enable_r});
-      default:           o_reg_rdata = '0;
-    endcase
-  end
 
   // ==========================================================================
   // Settings
@@ -598,12 +591,6 @@ module agr_event
   a_capture_time :
   assert property (i_tod.nsec < NSEC_PER_SEC |-> capture_time_nxt == check_capture_time
       && capture_time_nxt.nsec < NSEC_PER_SEC);
-
-  // register access
-  a_access_one :
-  assert property (!(i_reg.wr && i_reg.rd));
-  a_err_access :
-  assert property (o_reg_err |-> reg_access);
 `endif
 
 endmodule

@@ -134,22 +134,21 @@ module agr_phc
   // ==========================================================================
   // Access decode and refusals
   // ==========================================================================
-  reg_word_e reg_word;
-  logic reg_access;
-  logic reg_mapped;
+  localparam int REG_WORD_W = 4;
+  localparam int REG_WORDS = int'(REG_SLEW_RATE) + 1;
+
   logic [CMD_W-1:0] cmd;
   logic cmd_several;
   logic cmd_jump;
   logic jump_pending;
   logic shadow_nsec_bad;
   logic cmd_refused;
-  logic shadow_word;
   logic incr_ns_zero;
-  logic reg_write;
-
-  assign reg_word = reg_word_e'(i_reg.addr[5:2]);
-  assign reg_access = i_reg.wr | i_reg.rd;
-  assign reg_mapped = i_reg.addr[5:2] <= REG_SLEW_RATE;
+  logic slew_active;
+  logic [1:0] epoch_binary;
+  logic [REG_WORDS-1:0] reg_refuse;
+  logic [REG_WORDS-1:0][31:0] reg_rdata;
+  logic [REG_WORDS-1:0] reg_write;
 
   assign cmd = i_reg.wdata[CMD_W-1:0];
   assign cmd_several = (cmd & (cmd - 1'b1)) != '0;
@@ -159,23 +158,44 @@ module agr_phc
   assign cmd_refused = cmd_several
       | (cmd_jump & (jump_pending | shadow_nsec_bad))
       | (cmd[CMD_CAPTURE] & jump_pending);
-  assign shadow_word = (reg_word == REG_SEC_HI) | (reg_word == REG_SEC_LO) | (reg_word == REG_NSEC);
   assign incr_ns_zero = i_reg.wdata[INCR_NS_W-1:0] == '0;
 
+  assign slew_active = slew_mag_r != '0;
+  assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
+
+  // refusals and read data by word
   always_comb begin
-    o_reg_err = 1'b0;
-    if (reg_access && !reg_mapped) begin
-      o_reg_err = 1'b1;
-    end else if (i_reg.wr && reg_word == REG_CMD) begin
-      o_reg_err = cmd_refused;
-    end else if (i_reg.wr && shadow_word) begin
-      o_reg_err = jump_pending;
-    end else if (i_reg.wr && reg_word == REG_INCR_NS) begin
-      o_reg_err = incr_ns_zero;
-    end
+    reg_refuse = '0;
+    reg_refuse[REG_CMD] = cmd_refused;
+    reg_refuse[REG_INCR_NS] = incr_ns_zero;
+    reg_refuse[REG_SEC_HI] = jump_pending;
+    reg_refuse[REG_SEC_LO] = jump_pending;
+    reg_refuse[REG_NSEC] = jump_pending;
+
+    reg_rdata = '0;
+    reg_rdata[REG_STATUS] = {26'd0, epoch_binary, 2'd0, slew_active, jump_pending};
+    reg_rdata[REG_INCR_FRAC] = incr_stage_r;
+    reg_rdata[REG_INCR_NS] = {30'd0, incr_r.nsec};
+    reg_rdata[REG_SEC_HI] = {16'd0, shadow_sec_r[SEC_W-1:32]};
+    reg_rdata[REG_SEC_LO] = shadow_sec_r[31:0];
+    reg_rdata[REG_NSEC] = {2'd0, shadow_nsec_r};
+    reg_rdata[REG_RES_HI] = shadow_res_r[CORR_W-1:32];
+    reg_rdata[REG_RES_LO] = shadow_res_r[31:0];
+    reg_rdata[REG_SLEW_TOTAL] = slew_total_r;
+    reg_rdata[REG_SLEW_RATE] = {1'b0, slew_rate_r};
   end
 
-  assign reg_write = i_reg.wr & ~o_reg_err;
+  agr_reg_decode #(
+      .WORD_W(REG_WORD_W),
+      .WORDS (REG_WORDS)
+  ) u_decode (
+      .i_reg   (i_reg),
+      .i_refuse(reg_refuse),
+      .i_rdata (reg_rdata),
+      .o_write (reg_write),
+      .o_rdata (o_reg_rdata),
+      .o_err   (o_reg_err)
+  );
 
   // accepted writes
   logic write_cmd;
@@ -190,43 +210,21 @@ module agr_phc
   logic do_jump;
   logic do_slew;
 
-  assign write_cmd = reg_write & (reg_word == REG_CMD);
-  assign write_incr_frac = reg_write & (reg_word == REG_INCR_FRAC);
-  assign write_incr_ns = reg_write & (reg_word == REG_INCR_NS);
-  assign write_sec_hi = reg_write & (reg_word == REG_SEC_HI);
-  assign write_sec_lo = reg_write & (reg_word == REG_SEC_LO);
-  assign write_nsec = reg_write & (reg_word == REG_NSEC);
-  assign write_slew_total = reg_write & (reg_word == REG_SLEW_TOTAL);
-  assign write_slew_rate = reg_write & (reg_word == REG_SLEW_RATE);
+  assign write_cmd = reg_write[REG_CMD];
+  assign write_incr_frac = reg_write[REG_INCR_FRAC];
+  assign write_incr_ns = reg_write[REG_INCR_NS];
+  assign write_sec_hi = reg_write[REG_SEC_HI];
+  assign write_sec_lo = reg_write[REG_SEC_LO];
+  assign write_nsec = reg_write[REG_NSEC];
+  assign write_slew_total = reg_write[REG_SLEW_TOTAL];
+  assign write_slew_rate = reg_write[REG_SLEW_RATE];
   assign do_capture = write_cmd & cmd[CMD_CAPTURE];
   assign do_jump = write_cmd & cmd_jump;
   assign do_slew = write_cmd & cmd[CMD_SLEW];
 
-  // ==========================================================================
-  // Register read
-  // ==========================================================================
-  logic slew_active;
-  logic [1:0] epoch_binary;
-
-  assign slew_active  = slew_mag_r != '0;
-  assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
-
-  always_comb begin
-    o_reg_rdata = '0;
-    case (reg_word)
-      REG_STATUS:     o_reg_rdata = {26'd0, epoch_binary, 2'd0, slew_active, jump_pending};
-      REG_INCR_FRAC:  o_reg_rdata = incr_stage_r;
-      REG_INCR_NS:    o_reg_rdata = {30'd0, incr_r.nsec};
-      REG_SEC_HI:     o_reg_rdata = {16'd0, shadow_sec_r[SEC_W-1:32]};
-      REG_SEC_LO:     o_reg_rdata = shadow_sec_r[31:0];
-      REG_NSEC:       o_reg_rdata = {2'd0, shadow_nsec_r};
-      REG_RES_HI:     o_reg_rdata = shadow_res_r[CORR_W-1:32];
-      REG_RES_LO:     o_reg_rdata = shadow_res_r[31:0];
-      REG_SLEW_TOTAL: o_reg_rdata = slew_total_r;
-      REG_SLEW_RATE:  o_reg_rdata = {1'b0, slew_rate_r};
-      default:        o_reg_rdata = '0;
-    endcase
-  end
+  // read-only words ignore writes
+  logic unused_writes;
+  assign unused_writes = ^{reg_write[REG_STATUS], reg_write[REG_RES_HI], reg_write[REG_RES_LO]};
 
   // ==========================================================================
   // Increment and shadows
@@ -751,12 +749,6 @@ module agr_phc
   assert property (o_snap_ack != '0 |=> $stable(o_snap));
   a_snap_rise :
   assert property (past_valid_r |-> (o_snap_ack & ~$past(o_snap_ack) & ~$past(i_snap_req)) == '0);
-
-  // register access
-  a_access_one :
-  assert property (!(i_reg.wr && i_reg.rd));
-  a_err_access :
-  assert property (o_reg_err |-> reg_access);
 
   // increment from 1 ns to 4 ns less one fraction unit
   a_incr_range :
