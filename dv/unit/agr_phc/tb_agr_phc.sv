@@ -646,8 +646,8 @@ module tb_agr_phc;
   endtask
 
   // one cycle, with or without an access
-  task automatic cycle(input bit write, input bit read, input logic [11:0] addr,
-                       input logic [31:0] wdata);
+  task automatic run_cycle(input bit write, input bit read, input logic [11:0] addr,
+                           input logic [31:0] wdata);
     bit expect_err;
     req.wr = write;
     req.rd = read;
@@ -677,6 +677,30 @@ module tb_agr_phc;
     cycle_count++;
     check_outputs();
     event_monitor();
+  endtask
+
+  // One process runs every cycle, so that its checks exist once however many
+  // tasks ask for a cycle.
+  bit cycle_request;
+  bit cycle_write;
+  bit cycle_read;
+  logic [11:0] cycle_addr;
+  logic [31:0] cycle_wdata;
+
+  always begin
+    wait (cycle_request);
+    run_cycle(cycle_write, cycle_read, cycle_addr, cycle_wdata);
+    cycle_request = 1'b0;
+  end
+
+  task automatic cycle(input bit write, input bit read, input logic [11:0] addr,
+                       input logic [31:0] wdata);
+    cycle_write = write;
+    cycle_read = read;
+    cycle_addr = addr;
+    cycle_wdata = wdata;
+    cycle_request = 1'b1;
+    wait (!cycle_request);
   endtask
 
   task automatic idle(input int cycles);
