@@ -75,12 +75,12 @@ module agr_event
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic [PPS_WIDTH_W-1:0] pps_width_r, pps_width_nxt;
+  logic [PPS_WIDTH_W-1:0] pps_width_r;
   logic [STROBE_SEC_W-1:0] strobe_sec_r, strobe_sec_nxt;
   nsec_t strobe_nsec_r, strobe_nsec_nxt;
-  nsec_t strobe_period_r, strobe_period_nxt;
-  logic [EVENT_INPUTS-1:0] event_enable_r, event_enable_nxt;
-  logic [EVENT_INPUTS-1:0] event_falling_r, event_falling_nxt;
+  nsec_t strobe_period_r;
+  logic [EVENT_INPUTS-1:0] event_enable_r;
+  logic [EVENT_INPUTS-1:0] event_falling_r;
 
   strobe_state_e strobe_state_r, strobe_state_nxt;
   logic wrap_r, wrap_nxt;
@@ -172,22 +172,38 @@ module agr_event
   // ==========================================================================
   // Settings
   // ==========================================================================
-  always_comb begin
-    pps_width_nxt = pps_width_r;
-    strobe_period_nxt = strobe_period_r;
-    event_enable_nxt = event_enable_r;
-    event_falling_nxt = event_falling_r;
-    if (write_pps_width) begin
-      pps_width_nxt = i_reg.wdata[PPS_WIDTH_W-1:0];
-    end
-    if (write_strobe_period) begin
-      strobe_period_nxt = nsec_written;
-    end
-    if (write_event_ctrl) begin
-      event_enable_nxt  = i_reg.wdata[EVENT_INPUTS-1:0];
-      event_falling_nxt = i_reg.wdata[2*EVENT_INPUTS-1:EVENT_INPUTS];
-    end
-  end
+  agr_bank #(
+      .WIDTH(PPS_WIDTH_W),
+      .RESET(1'b1)
+  ) u_pps_width_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_pps_width),
+      .i_d    (i_reg.wdata[PPS_WIDTH_W-1:0]),
+      .o_q    (pps_width_r)
+  );
+
+  agr_bank #(
+      .WIDTH(NSEC_W),
+      .RESET(1'b1)
+  ) u_period_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_strobe_period),
+      .i_d    (nsec_written),
+      .o_q    (strobe_period_r)
+  );
+
+  agr_bank #(
+      .WIDTH(2 * EVENT_INPUTS),
+      .RESET(1'b1)
+  ) u_event_ctrl_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_event_ctrl),
+      .i_d    (i_reg.wdata[2*EVENT_INPUTS-1:0]),
+      .o_q    ({event_falling_r, event_enable_r})
+  );
 
   // ==========================================================================
   // Edge lead
@@ -277,13 +293,23 @@ module agr_event
   assign pps_nxt = pps_start ? (pps_width_r != '0) : pps_active;
 
   always_comb begin
-    pps_count_nxt = pps_count_r;
     if (pps_start) begin
       pps_count_nxt = (pps_width_r != '0) ? pps_width_r - 1'b1 : '0;
-    end else if (pps_active) begin
+    end else begin
       pps_count_nxt = pps_count_r - 1'b1;
     end
   end
+
+  agr_bank #(
+      .WIDTH(PPS_WIDTH_W),
+      .RESET(1'b1)
+  ) u_pps_count_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (pps_start | pps_active),
+      .i_d    (pps_count_nxt),
+      .o_q    (pps_count_r)
+  );
 
   // ==========================================================================
   // Strobe schedule
@@ -343,21 +369,34 @@ module agr_event
 
   // The nanosecond step and its carry into the seconds finish even when a
   // disarm write lands in between, so the target never reads half moved.
-  always_comb begin
-    strobe_sec_nxt  = strobe_sec_r + STROBE_SEC_W'(sec_carry_r);
-    strobe_nsec_nxt = strobe_nsec_r;
-    sec_carry_nxt   = 1'b0;
-    if (strobe_state_r == STROBE_ADD) begin
-      strobe_nsec_nxt = period_sum[NSEC_W-1:0];
-      sec_carry_nxt   = wrap_r;
-    end
-    if (write_strobe_sec) begin
-      strobe_sec_nxt = i_reg.wdata;
-    end
-    if (write_strobe_nsec) begin
-      strobe_nsec_nxt = nsec_written;
-    end
-  end
+  logic strobe_add;
+
+  assign strobe_add = strobe_state_r == STROBE_ADD;
+  assign sec_carry_nxt = strobe_add & wrap_r;
+  assign strobe_sec_nxt = write_strobe_sec ? i_reg.wdata : strobe_sec_r + 1'b1;
+  assign strobe_nsec_nxt = write_strobe_nsec ? nsec_written : period_sum[NSEC_W-1:0];
+
+  agr_bank #(
+      .WIDTH(STROBE_SEC_W),
+      .RESET(1'b1)
+  ) u_target_sec_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_strobe_sec | sec_carry_r),
+      .i_d    (strobe_sec_nxt),
+      .o_q    (strobe_sec_r)
+  );
+
+  agr_bank #(
+      .WIDTH(NSEC_W),
+      .RESET(1'b1)
+  ) u_target_nsec_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_strobe_nsec | strobe_add),
+      .i_d    (strobe_nsec_nxt),
+      .o_q    (strobe_nsec_r)
+  );
 
   // ==========================================================================
   // Event inputs
@@ -428,12 +467,6 @@ module agr_event
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pps_width_r      <= '0;
-      strobe_sec_r     <= '0;
-      strobe_nsec_r    <= '0;
-      strobe_period_r  <= '0;
-      event_enable_r   <= '0;
-      event_falling_r  <= '0;
       strobe_state_r   <= STROBE_IDLE;
       wrap_r           <= 1'b0;
       sec_carry_r      <= 1'b0;
@@ -441,7 +474,6 @@ module agr_event
       jump_r           <= 1'b0;
       pps_level_r      <= 1'b0;
       pps_level_prev_r <= 1'b0;
-      pps_count_r      <= '0;
       pps_r            <= 1'b0;
       strobe_r         <= 1'b0;
       pps_irq_r        <= 1'b0;
@@ -450,12 +482,6 @@ module agr_event
       settle_r         <= '0;
       capture_valid_r  <= '0;
     end else begin
-      pps_width_r      <= pps_width_nxt;
-      strobe_sec_r     <= strobe_sec_nxt;
-      strobe_nsec_r    <= strobe_nsec_nxt;
-      strobe_period_r  <= strobe_period_nxt;
-      event_enable_r   <= event_enable_nxt;
-      event_falling_r  <= event_falling_nxt;
       strobe_state_r   <= strobe_state_nxt;
       wrap_r           <= wrap_nxt;
       sec_carry_r      <= sec_carry_nxt;
@@ -463,7 +489,6 @@ module agr_event
       jump_r           <= i_step_pulse;
       pps_level_r      <= pps_level_nxt;
       pps_level_prev_r <= pps_level_r;
-      pps_count_r      <= pps_count_nxt;
       pps_r            <= pps_nxt;
       strobe_r         <= strobe_nxt;
       pps_irq_r        <= pps_start;
@@ -476,12 +501,16 @@ module agr_event
 
   // The capture time and epoch are read only under a valid pulse, so they
   // need no reset.
-  always_ff @(posedge i_clk) begin
-    if (event_hit != '0) begin
-      capture_time_r  <= capture_time_nxt;
-      capture_epoch_r <= i_epoch;
-    end
-  end
+  agr_bank #(
+      .WIDTH($bits(tsq_time_t) + $bits(epoch_t)),
+      .RESET(1'b0)
+  ) u_capture_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (event_hit != '0),
+      .i_d    ({capture_time_nxt, i_epoch}),
+      .o_q    ({capture_time_r, capture_epoch_r})
+  );
 
   // ==========================================================================
   // Outputs

@@ -108,14 +108,14 @@ module agr_phc
   logic [RES_W-1:0] res_r, res_nxt;
   logic [RES_GROUPS-1:1] res_ones_r, res_ones_nxt;
   incr_t incr_r, incr_nxt;
-  frac_t incr_stage_r, incr_stage_nxt;
+  frac_t incr_stage_r;
 
-  sec_t shadow_sec_r, shadow_sec_nxt;
-  nsec_t shadow_nsec_r, shadow_nsec_nxt;
-  corr_t shadow_res_r, shadow_res_nxt;
+  sec_t shadow_sec_r;
+  nsec_t shadow_nsec_r;
+  corr_t shadow_res_r;
 
-  logic [SLEW_TOTAL_W-1:0] slew_total_r, slew_total_nxt;
-  logic [SLEW_RATE_W-1:0] slew_rate_r, slew_rate_nxt;
+  logic [SLEW_TOTAL_W-1:0] slew_total_r;
+  logic [SLEW_RATE_W-1:0] slew_rate_r;
   logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
   logic slew_neg_r, slew_neg_nxt;
   logic [SLEW_RATE_W-1:0] slew_term_r, slew_term_nxt;
@@ -129,7 +129,7 @@ module agr_phc
   logic step_pulse_r;
   logic [RES_GRAY_W-1:0] res_gray_r, res_gray_nxt;
   logic [NUM_PORTS-1:0] snap_ack_r, snap_ack_nxt;
-  corr_t snap_r, snap_nxt;
+  corr_t snap_r;
 
   // ==========================================================================
   // Access decode and refusals
@@ -229,33 +229,85 @@ module agr_phc
   // ==========================================================================
   // Increment and shadows
   // ==========================================================================
-  always_comb begin
-    incr_stage_nxt = write_incr_frac ? i_reg.wdata : incr_stage_r;
-    incr_nxt = incr_r;
-    if (write_incr_ns) begin
-      incr_nxt = '{nsec: i_reg.wdata[INCR_NS_W-1:0], frac: incr_stage_r};
-    end
-  end
+  assign incr_nxt = '{nsec: i_reg.wdata[INCR_NS_W-1:0], frac: incr_stage_r};
 
-  always_comb begin
-    shadow_sec_nxt  = shadow_sec_r;
-    shadow_nsec_nxt = shadow_nsec_r;
-    shadow_res_nxt  = shadow_res_r;
-    if (do_capture) begin
-      shadow_sec_nxt  = tod_r.sec;
-      shadow_nsec_nxt = tod_r.nsec;
-      shadow_res_nxt  = res_r[RES_W-1:RES_HIDDEN_W];
-    end
-    if (write_sec_hi) begin
-      shadow_sec_nxt[SEC_W-1:32] = i_reg.wdata[SEC_W-33:0];
-    end
-    if (write_sec_lo) begin
-      shadow_sec_nxt[31:0] = i_reg.wdata;
-    end
-    if (write_nsec) begin
-      shadow_nsec_nxt = i_reg.wdata[NSEC_W-1:0];
-    end
-  end
+  agr_bank #(
+      .WIDTH      ($bits(incr_t)),
+      .RESET      (1'b1),
+      .RESET_VALUE(INCR_NOMINAL)
+  ) u_incr_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_incr_ns),
+      .i_d    (incr_nxt),
+      .o_q    (incr_r)
+  );
+
+  agr_bank #(
+      .WIDTH      (FRAC_W),
+      .RESET      (1'b1),
+      .RESET_VALUE(INCR_NOMINAL.frac)
+  ) u_incr_stage_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_incr_frac),
+      .i_d    (i_reg.wdata),
+      .o_q    (incr_stage_r)
+  );
+
+  // Shadow words take the time of day at a capture and the data at a write,
+  // which come from different words and never meet.
+  logic [SEC_W-33:0] shadow_sec_high_nxt;
+  logic [31:0] shadow_sec_low_nxt;
+  nsec_t shadow_nsec_nxt;
+
+  assign shadow_sec_high_nxt = write_sec_hi ? i_reg.wdata[SEC_W-33:0] : tod_r.sec[SEC_W-1:32];
+  assign shadow_sec_low_nxt = write_sec_lo ? i_reg.wdata : tod_r.sec[31:0];
+  assign shadow_nsec_nxt = write_nsec ? i_reg.wdata[NSEC_W-1:0] : tod_r.nsec;
+
+  agr_bank #(
+      .WIDTH(SEC_W - 32),
+      .RESET(1'b1)
+  ) u_shadow_sec_high_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture | write_sec_hi),
+      .i_d    (shadow_sec_high_nxt),
+      .o_q    (shadow_sec_r[SEC_W-1:32])
+  );
+
+  agr_bank #(
+      .WIDTH(32),
+      .RESET(1'b1)
+  ) u_shadow_sec_low_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture | write_sec_lo),
+      .i_d    (shadow_sec_low_nxt),
+      .o_q    (shadow_sec_r[31:0])
+  );
+
+  agr_bank #(
+      .WIDTH(NSEC_W),
+      .RESET(1'b1)
+  ) u_shadow_nsec_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture | write_nsec),
+      .i_d    (shadow_nsec_nxt),
+      .o_q    (shadow_nsec_r)
+  );
+
+  agr_bank #(
+      .WIDTH(CORR_W),
+      .RESET(1'b1)
+  ) u_shadow_res_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture),
+      .i_d    (res_r[RES_W-1:RES_HIDDEN_W]),
+      .o_q    (shadow_res_r)
+  );
 
   // ==========================================================================
   // Load and step scheduling
@@ -333,11 +385,31 @@ module agr_phc
   logic [SLEW_RATE_W-1:0] slew_amount;
   logic [SLEW_RATE_W-1:0] slew_amount_nxt;
 
-  assign slew_amount = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
+  assign slew_amount  = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
 
-  assign slew_total_nxt = write_slew_total ? i_reg.wdata : slew_total_r;
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
-  assign slew_rate_nxt = write_slew_rate ? rate_written : slew_rate_r;
+
+  agr_bank #(
+      .WIDTH(SLEW_TOTAL_W),
+      .RESET(1'b1)
+  ) u_slew_total_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_slew_total),
+      .i_d    (i_reg.wdata),
+      .o_q    (slew_total_r)
+  );
+
+  agr_bank #(
+      .WIDTH(SLEW_RATE_W),
+      .RESET(1'b1)
+  ) u_slew_rate_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_slew_rate),
+      .i_d    (rate_written),
+      .o_q    (slew_rate_r)
+  );
   assign slew_total_abs = slew_total_r[SLEW_TOTAL_W-1] ? -slew_total_r : slew_total_r;
 
   // remainder after this edge, upper half by carry select
@@ -571,78 +643,62 @@ module agr_phc
   // unchanged for the whole handshake.
   logic snap_busy;
   logic [NUM_PORTS-1:0] snap_grant;
+  logic snap_take;
 
-  assign snap_busy  = snap_ack_r != '0;
+  assign snap_busy = snap_ack_r != '0;
   assign snap_grant = i_snap_req & (~i_snap_req + 1'b1);
+  assign snap_take = ~snap_busy & (i_snap_req != '0);
+  assign snap_ack_nxt = snap_busy ? snap_ack_r & i_snap_req : snap_grant;
 
-  always_comb begin
-    snap_nxt = snap_r;
-    if (snap_busy) begin
-      snap_ack_nxt = snap_ack_r & i_snap_req;
-    end else begin
-      snap_ack_nxt = snap_grant;
-      if (i_snap_req != '0) begin
-        snap_nxt = o_res;
-      end
-    end
-  end
+  // read only under an acknowledge, so it needs no reset
+  agr_bank #(
+      .WIDTH(CORR_W),
+      .RESET(1'b0)
+  ) u_snap_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (snap_take),
+      .i_d    (o_res),
+      .o_q    (snap_r)
+  );
 
   // ==========================================================================
   // State
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tod_r         <= '0;
-      res_r         <= '0;
-      res_ones_r    <= '0;
-      incr_r        <= INCR_NOMINAL;
-      incr_stage_r  <= INCR_NOMINAL.frac;
-      shadow_sec_r  <= '0;
-      shadow_nsec_r <= '0;
-      shadow_res_r  <= '0;
-      slew_total_r  <= '0;
-      slew_rate_r   <= '0;
-      slew_mag_r    <= '0;
-      slew_neg_r    <= 1'b0;
-      slew_term_r   <= '0;
-      jump_state_r  <= JUMP_IDLE;
-      jump_load_r   <= 1'b0;
-      fire_step_r   <= 1'b0;
-      fire_fold_r   <= 1'b0;
-      hold_r        <= '0;
-      epoch_gray_r  <= '0;
-      step_pulse_r  <= 1'b0;
-      res_gray_r    <= '0;
-      snap_ack_r    <= '0;
+      tod_r        <= '0;
+      res_r        <= '0;
+      res_ones_r   <= '0;
+      slew_mag_r   <= '0;
+      slew_neg_r   <= 1'b0;
+      slew_term_r  <= '0;
+      jump_state_r <= JUMP_IDLE;
+      jump_load_r  <= 1'b0;
+      fire_step_r  <= 1'b0;
+      fire_fold_r  <= 1'b0;
+      hold_r       <= '0;
+      epoch_gray_r <= '0;
+      step_pulse_r <= 1'b0;
+      res_gray_r   <= '0;
+      snap_ack_r   <= '0;
     end else begin
-      tod_r         <= tod_nxt;
-      res_r         <= res_nxt;
-      res_ones_r    <= res_ones_nxt;
-      incr_r        <= incr_nxt;
-      incr_stage_r  <= incr_stage_nxt;
-      shadow_sec_r  <= shadow_sec_nxt;
-      shadow_nsec_r <= shadow_nsec_nxt;
-      shadow_res_r  <= shadow_res_nxt;
-      slew_total_r  <= slew_total_nxt;
-      slew_rate_r   <= slew_rate_nxt;
-      slew_mag_r    <= slew_mag_nxt;
-      slew_neg_r    <= slew_neg_nxt;
-      slew_term_r   <= slew_term_nxt;
-      jump_state_r  <= jump_state_nxt;
-      jump_load_r   <= jump_load_nxt;
-      fire_step_r   <= fire_step_nxt;
-      fire_fold_r   <= fire_fold_nxt;
-      hold_r        <= hold_nxt;
-      epoch_gray_r  <= epoch_gray_nxt;
-      step_pulse_r  <= jump_fire;
-      res_gray_r    <= res_gray_nxt;
-      snap_ack_r    <= snap_ack_nxt;
+      tod_r        <= tod_nxt;
+      res_r        <= res_nxt;
+      res_ones_r   <= res_ones_nxt;
+      slew_mag_r   <= slew_mag_nxt;
+      slew_neg_r   <= slew_neg_nxt;
+      slew_term_r  <= slew_term_nxt;
+      jump_state_r <= jump_state_nxt;
+      jump_load_r  <= jump_load_nxt;
+      fire_step_r  <= fire_step_nxt;
+      fire_fold_r  <= fire_fold_nxt;
+      hold_r       <= hold_nxt;
+      epoch_gray_r <= epoch_gray_nxt;
+      step_pulse_r <= jump_fire;
+      res_gray_r   <= res_gray_nxt;
+      snap_ack_r   <= snap_ack_nxt;
     end
-  end
-
-  // The snapshot is read only under an acknowledge, so it needs no reset.
-  always_ff @(posedge i_clk) begin
-    snap_r <= snap_nxt;
   end
 
   // ==========================================================================
