@@ -563,7 +563,7 @@ module agr_phc
   assign sec_step = fire_step_r ? shadow_sec_r : '0;
   assign sec_sum  = tod_r.sec + sec_step;
   assign sec_one  = sec_sum + 1'b1;
-  assign sec_two  = sec_sum + 2'd2;
+  assign sec_two  = sec_sum + SEC_W'(2);
   assign sec_base = fire_fold_r ? sec_one : sec_sum;
   assign sec_up   = fire_fold_r ? sec_two : sec_one;
   assign sec_down = sec_sum;
