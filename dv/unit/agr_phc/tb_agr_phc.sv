@@ -646,6 +646,8 @@ module tb_agr_phc;
   endtask
 
   // one cycle, with or without an access
+  // Requests change one time unit after the rising edge, never with it, so
+  // the clock gates of the banks cannot race their data.
   task automatic run_cycle(input bit write, input bit read, input logic [11:0] addr,
                            input logic [31:0] wdata);
     bit expect_err;
