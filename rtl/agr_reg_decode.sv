@@ -37,7 +37,12 @@ module agr_reg_decode
   assign o_write = hit & ~i_refuse & {WORDS{i_reg.wr}};
 
   // read data, zero for an unmapped word
-  assign o_rdata = mapped ? i_rdata[word] : '0;
+  always_comb begin
+    o_rdata = '0;
+    for (int index = 0; index < WORDS; index++) begin
+      o_rdata |= i_rdata[index] & {32{hit[index]}};
+    end
+  end
 
   // the unit takes the write data and the block select decodes the upper bits
   logic unused_request;
