@@ -371,13 +371,6 @@ module agr_phc
   logic [SLEW_HIGH_W-1:0] mag_high_left;
   logic [SLEW_MAG_W-1:0] mag_left;
   logic mag_high_set;
-  logic [SLEW_LOW_W+1:0] write_mag;
-  logic [SLEW_LOW_W+1:0] write_amount;
-  logic [SLEW_LOW_W+1:0] write_rate;
-  logic [SLEW_LOW_W:0] write_majority;
-  logic [SLEW_LOW_W+1:0] write_sum;
-  logic [SLEW_LOW_W+1:0] write_carry;
-  logic [SLEW_LOW_W+1:0] write_diff;
   logic covers_rate;
   logic covers_written;
   logic [SLEW_RATE_W-1:0] amount_kept;
@@ -426,18 +419,10 @@ module agr_phc
   // Below the rate the remainder empties and the kept amount is zero.
   assign covers_rate = mag_high_set || (mag_low >= {slew_rate_r, 1'b0});
 
-  // Remainder minus amount minus written rate, carry-saved. Each inversion
-  // owes a one, paid by the free carry bit and the carry-in.
-  assign write_mag = {2'b00, mag_low};
-  assign write_amount = ~{3'b000, slew_amount};
-  assign write_rate = ~{3'b000, rate_written};
-  assign write_sum = write_mag ^ write_amount ^ write_rate;
-  assign write_majority = (write_mag[SLEW_LOW_W:0] & write_amount[SLEW_LOW_W:0])
-      | (write_mag[SLEW_LOW_W:0] & write_rate[SLEW_LOW_W:0])
-      | (write_amount[SLEW_LOW_W:0] & write_rate[SLEW_LOW_W:0]);
-  assign write_carry = {write_majority, 1'b1};
-  assign write_diff = write_sum + write_carry + 1'b1;
-  assign covers_written = mag_high_set || !write_diff[SLEW_LOW_W+1];
+  // Without the high half the remainder is at least the amount, so what is
+  // left after this edge is the low difference alone.
+  assign covers_written = mag_high_set
+      || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_written));
 
   assign amount_kept = covers_rate ? slew_rate_r : mag_left[SLEW_RATE_W-1:0];
   assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
@@ -795,6 +780,8 @@ module agr_phc
   a_slew_amount :
   assert property (slew_amount == ((slew_mag_r >= SLEW_MAG_W'(slew_rate_r)) ?
       slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0]));
+  a_slew_within :
+  assert property (SLEW_MAG_W'(slew_amount) <= slew_mag_r);
   a_slew_shrinks :
   assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
 
