@@ -535,23 +535,25 @@ module agr_phc
   assign wrap_down = sum_keep[SUM_W-1];
 
   // An increment of at least 1 ns outweighs any slew amount, so only a
-  // folded step can borrow. The seconds are then the time of day plus the
-  // step plus 0, 1 or 2, all formed ahead of the late wrap select.
+  // folded step can borrow, and then the seconds are the plain sum. The
+  // other two outcomes are summed in parallel with the fold as the carry-in.
+  function automatic sec_t sec_add(input sec_t a, input sec_t b, input sec_t c,
+                                   input logic carry_in);
+    logic [SEC_W-2:0] carry;
+    carry = (a[SEC_W-2:0] & b[SEC_W-2:0]) | (a[SEC_W-2:0] & c[SEC_W-2:0])
+        | (b[SEC_W-2:0] & c[SEC_W-2:0]);
+    return SEC_W'(({a ^ b ^ c, carry_in} + {carry, 1'b0, carry_in}) >> 1);
+  endfunction
+
   sec_t sec_step;
-  sec_t sec_sum;
-  sec_t sec_one;
-  sec_t sec_two;
   sec_t sec_base;
   sec_t sec_up;
   sec_t sec_down;
 
   assign sec_step = fire_step_r ? shadow_sec_r : '0;
-  assign sec_sum  = tod_r.sec + sec_step;
-  assign sec_one  = sec_sum + 1'b1;
-  assign sec_two  = sec_sum + SEC_W'(2);
-  assign sec_base = fire_fold_r ? sec_one : sec_sum;
-  assign sec_up   = fire_fold_r ? sec_two : sec_one;
-  assign sec_down = sec_sum;
+  assign sec_base = sec_add(tod_r.sec, sec_step, '0, fire_fold_r);
+  assign sec_up   = sec_add(tod_r.sec, sec_step, SEC_W'(1), fire_fold_r);
+  assign sec_down = tod_r.sec + sec_step;
 
   always_comb begin
     if (fire_load) begin
