@@ -49,39 +49,39 @@ figures are in the README.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed after two attempts at the path. make synth reports 74,998 cells. The eight paths take 53,144,
-       the queue with its mailboxes 7,145, the four followers 5,150, agr_phc 3,452, agr_regs with the four
-       agr_rxcfg 4,486 and agr_event 1,215. The first attempt split agr_edit, accumulated the time operands,
+     - Missed after two attempts at the path. make synth reports 75,057 cells. The eight paths take 53,119,
+       the queue with its mailboxes 7,146, the four followers 5,165, agr_phc 3,552, agr_regs with the four
+       agr_rxcfg 4,471 and agr_event 1,205. The first attempt split agr_edit, accumulated the time operands,
        gave the FCS unit one data matrix and the checksum unit one shared sum (one egress path from 8,836
        to 6,921 cells in make synth-path). The second found no further saving that kept the behaviour and
        the timing. The queue storage became a latch array (3,574 cells fewer). The registers of agr_phc and
-       agr_event that load on a condition became clock-gated banks, and agr_phc forms its seconds from one
-       sum (the two units had 3,967 and 1,266 cells before).
+       agr_event that load on a condition became clock-gated banks, and their register decode is shared
+       (the two units had 3,967 and 1,266 cells before).
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,595 flip-flops and, apart from them, 2,064 latches, 2,048 of them
-       the queue storage and 16 the clock gates of agr_phc and agr_event. The eight paths hold 7,286 (3,488 of them the delay lines and their fill flags), the
-       followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655, the queue 596 and its mailboxes 556.
+     - Missed. make synth reports 11,595 flip-flops and, apart from them, 2,064 latches, 2,048 of them the
+       queue storage and 16 the clock gates of agr_phc and agr_event. The eight paths hold 7,286 (3,488 of
+       them the delay lines and their fill flags), the followers 912, agr_regs and agr_rxcfg 1,296, agr_phc
+       655, the queue 596 and its mailboxes 556.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed. The synthesis tool's layout estimate meets the clock with 11 ps to spare, on the seconds
-       of the time-of-day update in agr_phc. By ideal clocks before repair the worst endpoint is at
-       -136 ps, in an ingress path into R6, and the worst in agr_phc is at -87 ps. A path built alone (make synth-path) is
-       24 ps short from the input word into R6 and 55 ps short in the checksum sum. No layout has been
-       run, so the slow and fast corners after routing are not known, and hold at the latch array is
-       not timed.
+     - Missed. The synthesis tool's layout estimate meets the clock with 15 ps to spare, on the read of the
+       queue's latch array into o_prdata, which gets half a cycle. By ideal clocks before repair the worst
+       endpoint is at -198 ps, in an egress path into R6, and the worst in agr_phc, on the time-of-day update,
+       is at -53 ps. A path built alone (make synth-path) is 24 ps short from the input word into R6 and 55 ps
+       short in the checksum sum. No layout has been run, so the slow and fast corners after routing are not
+       known, and hold at the latch array is not timed.
    * - Budgets of the blocks (make synth, table in the README)
      - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000
-       cells and 120 flip-flops each), agr_phc, agr_regs with agr_rxcfg and the flip-flops of agr_event
-       are over their budgets. Within one path the time operands hold 205 flip-flops on egress and 199 on
-       ingress, where the ingress copy of the new correctionField (64) is kept because the next frame's
-       sample can overwrite the operand before a UDP correction has left R5. Within a follower the
-       counter (64), the coarse synchronizer (36) and the loop and lock registers remain after its second
-       pass (1,229 cells and 228 flip-flops in make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc
-       SYNTH_BLOCKS=agr_tfollow). agr_phc has 3,452 cells and 655 flip-flops after its banks, against 3,000
-       and 600. The time of day (110), the residence counter with its hidden bits (80), the shadows (142),
-       the snapshot (64), the increment and staged fraction (66) and the slew total, rate, remainder and
-       amount (159) are nearly all of them, and the slew logic is the largest part of the cells. agr_event
-       meets its cell budget with 1,215 but holds 186 flip-flops against 150, 112 of them register fields
-       and 34 the capture.
+       cells and 120 flip-flops each), agr_phc, agr_regs with agr_rxcfg and the flip-flops of agr_event are
+       over their budgets. Within one path the time operands hold 205 flip-flops on egress and 199 on ingress,
+       where the ingress copy of the new correctionField (64) is kept because the next frame's sample can
+       overwrite the operand before a UDP correction has left R5. Within a follower the counter (64), the
+       coarse synchronizer (36) and the loop and lock registers remain after its second pass (1,229 cells and
+       228 flip-flops in make synth TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow). agr_phc
+       has 3,552 cells and 655 flip-flops after its banks, against 3,000 and 600. The time of day (110), the
+       residence counter with its hidden bits (80), the shadows (142), the snapshot (64), the increment and
+       staged fraction (66) and the slew total, rate, remainder and amount (159) are nearly all of them.
+       agr_event meets its cell budget with 1,205 but holds 186 flip-flops against 150, 112 of them register
+       fields and 34 the capture.
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
      - Met as a signed mean (at most 0.12 ns in make test, tests time_accuracy_a, time_accuracy_b and
        time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. Below 20 ppm
