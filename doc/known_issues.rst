@@ -116,6 +116,11 @@ figures are in the README.
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023 is proved equal to the product without a bound. Every other row of
        dv/mutants/mutants.csv is caught by its test (make mutants).
+   * - Clock-gated banks of agr_phc and agr_event read registers of the same edge
+     - make elab passes but warns that each bank reads registers clocked at the same edge as its gated
+       clock. Both simulators take the values from before the edge, which the load and hold assertions of
+       every bank check in tb_agr_phc and the top-level tests. The hold margin from the core clock to the
+       gated clocks is not timed, because no layout exists.
    * - Late lanes of the FCS unit
      - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
        from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
