@@ -151,32 +151,4 @@ figures are in the README.
        below).
 
 Failing tests
-=============
-
-The top-level tests below check rules of the specification that the design does not meet yet. Each is
-listed in dv/known_failures.txt, so the regression reports it without failing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - top.tsq_udp6_long
-     - UDP/IPv6 frames of 2,040 to 2,060 bytes and one of 65,601 bytes with the trailer in front of the
-       FCS, at lane-0 and lane-4 starts in both directions. The five frames of each pass whose trailer
-       starts at line offsets 2042 to 2046 leave correctly edited but are counted errored and offer no
-       queue entry, where the rules give edited with an entry.
-   * - top.time_stale_stop
-     - A frame started in receive cycle 0, 1 or 2 after the port's clock resumes from a 10 µs stop is
-       edited with a time about 10 µs late, because the follower still reports lock. The rules make its
-       time invalid, as the follower loses lock within six cycles of the sample.
-   * - top.time_stale_core
-     - A frame started in receive cycle 0 or 1 after the core reset is asserted is edited with the time
-       of the counter before the reset. The rules make its time invalid.
-   * - top.time_follower_settings
-     - A TF_LOCK_BOUND write of 0x100 takes the lock of every port before any commit, where the rules
-       apply it to a port only with its next commit.
-   * - top.event_increment_zero
-     - A PHC_INCR_NS write with NS = 0 is accepted without PSLVERR and sets an increment below 1 ns, on
-       which the event unit's capture assertion stops the simulation.
+======

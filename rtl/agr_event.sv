@@ -75,12 +75,12 @@ module agr_event
   // ==========================================================================
   // Registers
   // ==========================================================================
-  logic [PPS_WIDTH_W-1:0] pps_width_r, pps_width_nxt;
+  logic [PPS_WIDTH_W-1:0] pps_width_r;
   logic [STROBE_SEC_W-1:0] strobe_sec_r, strobe_sec_nxt;
   nsec_t strobe_nsec_r, strobe_nsec_nxt;
-  nsec_t strobe_period_r, strobe_period_nxt;
-  logic [EVENT_INPUTS-1:0] event_enable_r, event_enable_nxt;
-  logic [EVENT_INPUTS-1:0] event_falling_r, event_falling_nxt;
+  nsec_t strobe_period_r;
+  logic [EVENT_INPUTS-1:0] event_enable_r;
+  logic [EVENT_INPUTS-1:0] event_falling_r;
 
   strobe_state_e strobe_state_r, strobe_state_nxt;
   logic wrap_r, wrap_nxt;
@@ -104,42 +104,51 @@ module agr_event
   // ==========================================================================
   // Access decode and refusals
   // ==========================================================================
-  reg_word_e reg_word;
-  logic reg_access;
-  logic reg_mapped;
+  localparam int REG_WORD_W = 3;
+  localparam int REG_WORDS = int'(REG_EVENT_CTRL) + 1;
+
   logic armed;
   nsec_t nsec_written;
   logic nsec_bad;
   logic period_bad;
-  logic target_word;
-  logic reg_write;
+  logic [REG_WORDS-1:0] reg_refuse;
+  logic [REG_WORDS-1:0][31:0] reg_rdata;
+  logic [REG_WORDS-1:0] reg_write;
 
-  assign reg_word = reg_word_e'(i_reg.addr[4:2]);
-  assign reg_access = i_reg.wr | i_reg.rd;
-  assign reg_mapped = i_reg.addr[4:2] <= REG_EVENT_CTRL;
   assign armed = strobe_state_r != STROBE_IDLE;
 
   assign nsec_written = i_reg.wdata[NSEC_W-1:0];
   assign nsec_bad = nsec_written >= NSEC_PER_SEC;
   assign period_bad = ((nsec_written != '0) && (nsec_written < MIN_PERIOD))
       || (nsec_written > NSEC_PER_SEC);
-  assign target_word = (reg_word == REG_STROBE_SEC) | (reg_word == REG_STROBE_NSEC)
-      | (reg_word == REG_STROBE_PERIOD);
 
+  // refusals and read data by word
   always_comb begin
-    o_reg_err = 1'b0;
-    if (reg_access && !reg_mapped) begin
-      o_reg_err = 1'b1;
-    end else if (i_reg.wr && target_word && armed) begin
-      o_reg_err = 1'b1;
-    end else if (i_reg.wr && reg_word == REG_STROBE_NSEC) begin
-      o_reg_err = nsec_bad;
-    end else if (i_reg.wr && reg_word == REG_STROBE_PERIOD) begin
-      o_reg_err = period_bad;
-    end
+    reg_refuse = '0;
+    reg_refuse[REG_STROBE_SEC] = armed;
+    reg_refuse[REG_STROBE_NSEC] = armed | nsec_bad;
+    reg_refuse[REG_STROBE_PERIOD] = armed | period_bad;
+
+    reg_rdata = '0;
+    reg_rdata[REG_PPS_WIDTH] = 32'(pps_width_r);
+    reg_rdata[REG_STROBE_SEC] = strobe_sec_r;
+    reg_rdata[REG_STROBE_NSEC] = 32'(strobe_nsec_r);
+    reg_rdata[REG_STROBE_PERIOD] = 32'(strobe_period_r);
+    reg_rdata[REG_STROBE_CTRL] = 32'(armed);
+    reg_rdata[REG_EVENT_CTRL] = 32'({event_falling_r, event_enable_r});
   end
 
-  assign reg_write = i_reg.wr & ~o_reg_err;
+  agr_reg_decode #(
+      .WORD_W(REG_WORD_W),
+      .WORDS (REG_WORDS)
+  ) u_decode (
+      .i_reg   (i_reg),
+      .i_refuse(reg_refuse),
+      .i_rdata (reg_rdata),
+      .o_write (reg_write),
+      .o_rdata (o_reg_rdata),
+      .o_err   (o_reg_err)
+  );
 
   // accepted writes
   logic write_pps_width;
@@ -151,50 +160,50 @@ module agr_event
   logic arm_write;
   logic disarm_write;
 
-  assign write_pps_width = reg_write & (reg_word == REG_PPS_WIDTH);
-  assign write_strobe_sec = reg_write & (reg_word == REG_STROBE_SEC);
-  assign write_strobe_nsec = reg_write & (reg_word == REG_STROBE_NSEC);
-  assign write_strobe_period = reg_write & (reg_word == REG_STROBE_PERIOD);
-  assign write_strobe_ctrl = reg_write & (reg_word == REG_STROBE_CTRL);
-  assign write_event_ctrl = reg_write & (reg_word == REG_EVENT_CTRL);
+  assign write_pps_width = reg_write[REG_PPS_WIDTH];
+  assign write_strobe_sec = reg_write[REG_STROBE_SEC];
+  assign write_strobe_nsec = reg_write[REG_STROBE_NSEC];
+  assign write_strobe_period = reg_write[REG_STROBE_PERIOD];
+  assign write_strobe_ctrl = reg_write[REG_STROBE_CTRL];
+  assign write_event_ctrl = reg_write[REG_EVENT_CTRL];
   assign arm_write = write_strobe_ctrl & i_reg.wdata[0];
   assign disarm_write = write_strobe_ctrl & ~i_reg.wdata[0];
 
   // ==========================================================================
-  // Register read
-  // ==========================================================================
-  always_comb begin
-    o_reg_rdata = '0;
-    case (reg_word)
-      REG_PPS_WIDTH:     o_reg_rdata = 32'(pps_width_r);
-      REG_STROBE_SEC:    o_reg_rdata = strobe_sec_r;
-      REG_STROBE_NSEC:   o_reg_rdata = 32'(strobe_nsec_r);
-      REG_STROBE_PERIOD: o_reg_rdata = 32'(strobe_period_r);
-      REG_STROBE_CTRL:   o_reg_rdata = 32'(armed);
-      REG_EVENT_CTRL:    o_reg_rdata = 32'({event_falling_r, event_enable_r});
-      default:           o_reg_rdata = '0;
-    endcase
-  end
-
-  // ==========================================================================
   // Settings
   // ==========================================================================
-  always_comb begin
-    pps_width_nxt = pps_width_r;
-    strobe_period_nxt = strobe_period_r;
-    event_enable_nxt = event_enable_r;
-    event_falling_nxt = event_falling_r;
-    if (write_pps_width) begin
-      pps_width_nxt = i_reg.wdata[PPS_WIDTH_W-1:0];
-    end
-    if (write_strobe_period) begin
-      strobe_period_nxt = nsec_written;
-    end
-    if (write_event_ctrl) begin
-      event_enable_nxt  = i_reg.wdata[EVENT_INPUTS-1:0];
-      event_falling_nxt = i_reg.wdata[2*EVENT_INPUTS-1:EVENT_INPUTS];
-    end
-  end
+  agr_bank #(
+      .WIDTH(PPS_WIDTH_W),
+      .RESET(1'b1)
+  ) u_pps_width_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_pps_width),
+      .i_d    (i_reg.wdata[PPS_WIDTH_W-1:0]),
+      .o_q    (pps_width_r)
+  );
+
+  agr_bank #(
+      .WIDTH(NSEC_W),
+      .RESET(1'b1)
+  ) u_period_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_strobe_period),
+      .i_d    (nsec_written),
+      .o_q    (strobe_period_r)
+  );
+
+  agr_bank #(
+      .WIDTH(2 * EVENT_INPUTS),
+      .RESET(1'b1)
+  ) u_event_ctrl_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_event_ctrl),
+      .i_d    (i_reg.wdata[2*EVENT_INPUTS-1:0]),
+      .o_q    ({event_falling_r, event_enable_r})
+  );
 
   // ==========================================================================
   // Edge lead
@@ -284,13 +293,23 @@ module agr_event
   assign pps_nxt = pps_start ? (pps_width_r != '0) : pps_active;
 
   always_comb begin
-    pps_count_nxt = pps_count_r;
     if (pps_start) begin
       pps_count_nxt = (pps_width_r != '0) ? pps_width_r - 1'b1 : '0;
-    end else if (pps_active) begin
+    end else begin
       pps_count_nxt = pps_count_r - 1'b1;
     end
   end
+
+  agr_bank #(
+      .WIDTH(PPS_WIDTH_W),
+      .RESET(1'b1)
+  ) u_pps_count_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (pps_start | pps_active),
+      .i_d    (pps_count_nxt),
+      .o_q    (pps_count_r)
+  );
 
   // ==========================================================================
   // Strobe schedule
@@ -350,21 +369,34 @@ module agr_event
 
   // The nanosecond step and its carry into the seconds finish even when a
   // disarm write lands in between, so the target never reads half moved.
-  always_comb begin
-    strobe_sec_nxt  = strobe_sec_r + STROBE_SEC_W'(sec_carry_r);
-    strobe_nsec_nxt = strobe_nsec_r;
-    sec_carry_nxt   = 1'b0;
-    if (strobe_state_r == STROBE_ADD) begin
-      strobe_nsec_nxt = period_sum[NSEC_W-1:0];
-      sec_carry_nxt   = wrap_r;
-    end
-    if (write_strobe_sec) begin
-      strobe_sec_nxt = i_reg.wdata;
-    end
-    if (write_strobe_nsec) begin
-      strobe_nsec_nxt = nsec_written;
-    end
-  end
+  logic strobe_add;
+
+  assign strobe_add = strobe_state_r == STROBE_ADD;
+  assign sec_carry_nxt = strobe_add & wrap_r;
+  assign strobe_sec_nxt = write_strobe_sec ? i_reg.wdata : strobe_sec_r + 1'b1;
+  assign strobe_nsec_nxt = write_strobe_nsec ? nsec_written : period_sum[NSEC_W-1:0];
+
+  agr_bank #(
+      .WIDTH(STROBE_SEC_W),
+      .RESET(1'b1)
+  ) u_target_sec_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_strobe_sec | sec_carry_r),
+      .i_d    (strobe_sec_nxt),
+      .o_q    (strobe_sec_r)
+  );
+
+  agr_bank #(
+      .WIDTH(NSEC_W),
+      .RESET(1'b1)
+  ) u_target_nsec_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_strobe_nsec | strobe_add),
+      .i_d    (strobe_nsec_nxt),
+      .o_q    (strobe_nsec_r)
+  );
 
   // ==========================================================================
   // Event inputs
@@ -435,12 +467,6 @@ module agr_event
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pps_width_r      <= '0;
-      strobe_sec_r     <= '0;
-      strobe_nsec_r    <= '0;
-      strobe_period_r  <= '0;
-      event_enable_r   <= '0;
-      event_falling_r  <= '0;
       strobe_state_r   <= STROBE_IDLE;
       wrap_r           <= 1'b0;
       sec_carry_r      <= 1'b0;
@@ -448,7 +474,6 @@ module agr_event
       jump_r           <= 1'b0;
       pps_level_r      <= 1'b0;
       pps_level_prev_r <= 1'b0;
-      pps_count_r      <= '0;
       pps_r            <= 1'b0;
       strobe_r         <= 1'b0;
       pps_irq_r        <= 1'b0;
@@ -457,12 +482,6 @@ module agr_event
       settle_r         <= '0;
       capture_valid_r  <= '0;
     end else begin
-      pps_width_r      <= pps_width_nxt;
-      strobe_sec_r     <= strobe_sec_nxt;
-      strobe_nsec_r    <= strobe_nsec_nxt;
-      strobe_period_r  <= strobe_period_nxt;
-      event_enable_r   <= event_enable_nxt;
-      event_falling_r  <= event_falling_nxt;
       strobe_state_r   <= strobe_state_nxt;
       wrap_r           <= wrap_nxt;
       sec_carry_r      <= sec_carry_nxt;
@@ -470,7 +489,6 @@ module agr_event
       jump_r           <= i_step_pulse;
       pps_level_r      <= pps_level_nxt;
       pps_level_prev_r <= pps_level_r;
-      pps_count_r      <= pps_count_nxt;
       pps_r            <= pps_nxt;
       strobe_r         <= strobe_nxt;
       pps_irq_r        <= pps_start;
@@ -483,12 +501,16 @@ module agr_event
 
   // The capture time and epoch are read only under a valid pulse, so they
   // need no reset.
-  always_ff @(posedge i_clk) begin
-    if (event_hit != '0) begin
-      capture_time_r  <= capture_time_nxt;
-      capture_epoch_r <= i_epoch;
-    end
-  end
+  agr_bank #(
+      .WIDTH($bits(tsq_time_t) + $bits(epoch_t)),
+      .RESET(1'b0)
+  ) u_capture_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (event_hit != '0),
+      .i_d    ({capture_time_nxt, i_epoch}),
+      .o_q    ({capture_time_r, capture_epoch_r})
+  );
 
   // ==========================================================================
   // Outputs
@@ -568,11 +590,36 @@ module agr_event
   assert property (pps_level_nxt
       == ((40'(tod_fine) + 40'(lead_fine)) >= (40'(NSEC_PER_SEC) << FINE_W)));
 
-  // register access
-  a_access_one :
-  assert property (!(i_reg.wr && i_reg.rd));
-  a_err_access :
-  assert property (o_reg_err |-> reg_access);
+  // compares and capture against plain wide arithmetic
+  localparam logic [40:0] CHECK_SECOND = 41'(NSEC_PER_SEC) << FINE_W;
+
+  logic [40:0] check_ahead;
+  logic [40:0] check_target;
+  logic check_reached;
+  logic signed [40:0] check_capture;
+  logic check_borrow;
+  logic [40:0] check_capture_fine;
+  tsq_time_t check_capture_time;
+
+  assign check_ahead = 41'(tod_fine) + 41'(lead_fine);
+  assign check_target = 41'({strobe_nsec_r, {FINE_W{1'b0}}});
+  assign check_reached = sec_behind | (sec_same & (check_ahead >= check_target))
+      | (sec_next & (check_ahead >= CHECK_SECOND + check_target));
+  assign check_capture = 41'(tod_fine) + 41'(ROUND_HALF) - 41'(lag_fine);
+  assign check_borrow = check_capture < 0;
+  assign check_capture_fine = check_borrow ? check_capture + CHECK_SECOND : check_capture;
+  assign check_capture_time = '{
+          sec: i_tod.sec[1:0] - 2'(check_borrow),
+          nsec: NSEC_W'(check_capture_fine >> FINE_W)
+      };
+
+  a_incr_range :
+  assert property (i_incr.nsec != '0);
+  a_reached :
+  assert property (i_tod.nsec < NSEC_PER_SEC |-> reached_nxt == check_reached);
+  a_capture_time :
+  assert property (i_tod.nsec < NSEC_PER_SEC |-> capture_time_nxt == check_capture_time
+      && capture_time_nxt.nsec < NSEC_PER_SEC);
 `endif
 
 endmodule

@@ -108,14 +108,14 @@ module agr_phc
   logic [RES_W-1:0] res_r, res_nxt;
   logic [RES_GROUPS-1:1] res_ones_r, res_ones_nxt;
   incr_t incr_r, incr_nxt;
-  frac_t incr_stage_r, incr_stage_nxt;
+  frac_t incr_stage_r;
 
-  sec_t shadow_sec_r, shadow_sec_nxt;
-  nsec_t shadow_nsec_r, shadow_nsec_nxt;
-  corr_t shadow_res_r, shadow_res_nxt;
+  sec_t shadow_sec_r;
+  nsec_t shadow_nsec_r;
+  corr_t shadow_res_r;
 
-  logic [SLEW_TOTAL_W-1:0] slew_total_r, slew_total_nxt;
-  logic [SLEW_RATE_W-1:0] slew_rate_r, slew_rate_nxt;
+  logic [SLEW_TOTAL_W-1:0] slew_total_r;
+  logic [SLEW_RATE_W-1:0] slew_rate_r;
   logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
   logic slew_neg_r, slew_neg_nxt;
   logic [SLEW_RATE_W-1:0] slew_term_r, slew_term_nxt;
@@ -129,26 +129,26 @@ module agr_phc
   logic step_pulse_r;
   logic [RES_GRAY_W-1:0] res_gray_r, res_gray_nxt;
   logic [NUM_PORTS-1:0] snap_ack_r, snap_ack_nxt;
-  corr_t snap_r, snap_nxt;
+  corr_t snap_r;
 
   // ==========================================================================
   // Access decode and refusals
   // ==========================================================================
-  reg_word_e reg_word;
-  logic reg_access;
-  logic reg_mapped;
+  localparam int REG_WORD_W = 4;
+  localparam int REG_WORDS = int'(REG_SLEW_RATE) + 1;
+
   logic [CMD_W-1:0] cmd;
   logic cmd_several;
   logic cmd_jump;
   logic jump_pending;
   logic shadow_nsec_bad;
   logic cmd_refused;
-  logic shadow_word;
-  logic reg_write;
-
-  assign reg_word = reg_word_e'(i_reg.addr[5:2]);
-  assign reg_access = i_reg.wr | i_reg.rd;
-  assign reg_mapped = i_reg.addr[5:2] <= REG_SLEW_RATE;
+  logic incr_ns_zero;
+  logic slew_active;
+  logic [1:0] epoch_binary;
+  logic [REG_WORDS-1:0] reg_refuse;
+  logic [REG_WORDS-1:0][31:0] reg_rdata;
+  logic [REG_WORDS-1:0] reg_write;
 
   assign cmd = i_reg.wdata[CMD_W-1:0];
   assign cmd_several = (cmd & (cmd - 1'b1)) != '0;
@@ -158,20 +158,44 @@ module agr_phc
   assign cmd_refused = cmd_several
       | (cmd_jump & (jump_pending | shadow_nsec_bad))
       | (cmd[CMD_CAPTURE] & jump_pending);
-  assign shadow_word = (reg_word == REG_SEC_HI) | (reg_word == REG_SEC_LO) | (reg_word == REG_NSEC);
+  assign incr_ns_zero = i_reg.wdata[INCR_NS_W-1:0] == '0;
 
+  assign slew_active = slew_mag_r != '0;
+  assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
+
+  // refusals and read data by word
   always_comb begin
-    o_reg_err = 1'b0;
-    if (reg_access && !reg_mapped) begin
-      o_reg_err = 1'b1;
-    end else if (i_reg.wr && reg_word == REG_CMD) begin
-      o_reg_err = cmd_refused;
-    end else if (i_reg.wr && shadow_word) begin
-      o_reg_err = jump_pending;
-    end
+    reg_refuse = '0;
+    reg_refuse[REG_CMD] = cmd_refused;
+    reg_refuse[REG_INCR_NS] = incr_ns_zero;
+    reg_refuse[REG_SEC_HI] = jump_pending;
+    reg_refuse[REG_SEC_LO] = jump_pending;
+    reg_refuse[REG_NSEC] = jump_pending;
+
+    reg_rdata = '0;
+    reg_rdata[REG_STATUS] = {26'd0, epoch_binary, 2'd0, slew_active, jump_pending};
+    reg_rdata[REG_INCR_FRAC] = incr_stage_r;
+    reg_rdata[REG_INCR_NS] = {30'd0, incr_r.nsec};
+    reg_rdata[REG_SEC_HI] = {16'd0, shadow_sec_r[SEC_W-1:32]};
+    reg_rdata[REG_SEC_LO] = shadow_sec_r[31:0];
+    reg_rdata[REG_NSEC] = {2'd0, shadow_nsec_r};
+    reg_rdata[REG_RES_HI] = shadow_res_r[CORR_W-1:32];
+    reg_rdata[REG_RES_LO] = shadow_res_r[31:0];
+    reg_rdata[REG_SLEW_TOTAL] = slew_total_r;
+    reg_rdata[REG_SLEW_RATE] = {1'b0, slew_rate_r};
   end
 
-  assign reg_write = i_reg.wr & ~o_reg_err;
+  agr_reg_decode #(
+      .WORD_W(REG_WORD_W),
+      .WORDS (REG_WORDS)
+  ) u_decode (
+      .i_reg   (i_reg),
+      .i_refuse(reg_refuse),
+      .i_rdata (reg_rdata),
+      .o_write (reg_write),
+      .o_rdata (o_reg_rdata),
+      .o_err   (o_reg_err)
+  );
 
   // accepted writes
   logic write_cmd;
@@ -186,74 +210,104 @@ module agr_phc
   logic do_jump;
   logic do_slew;
 
-  assign write_cmd = reg_write & (reg_word == REG_CMD);
-  assign write_incr_frac = reg_write & (reg_word == REG_INCR_FRAC);
-  assign write_incr_ns = reg_write & (reg_word == REG_INCR_NS);
-  assign write_sec_hi = reg_write & (reg_word == REG_SEC_HI);
-  assign write_sec_lo = reg_write & (reg_word == REG_SEC_LO);
-  assign write_nsec = reg_write & (reg_word == REG_NSEC);
-  assign write_slew_total = reg_write & (reg_word == REG_SLEW_TOTAL);
-  assign write_slew_rate = reg_write & (reg_word == REG_SLEW_RATE);
+  assign write_cmd = reg_write[REG_CMD];
+  assign write_incr_frac = reg_write[REG_INCR_FRAC];
+  assign write_incr_ns = reg_write[REG_INCR_NS];
+  assign write_sec_hi = reg_write[REG_SEC_HI];
+  assign write_sec_lo = reg_write[REG_SEC_LO];
+  assign write_nsec = reg_write[REG_NSEC];
+  assign write_slew_total = reg_write[REG_SLEW_TOTAL];
+  assign write_slew_rate = reg_write[REG_SLEW_RATE];
   assign do_capture = write_cmd & cmd[CMD_CAPTURE];
   assign do_jump = write_cmd & cmd_jump;
   assign do_slew = write_cmd & cmd[CMD_SLEW];
 
-  // ==========================================================================
-  // Register read
-  // ==========================================================================
-  logic slew_active;
-  logic [1:0] epoch_binary;
-
-  assign slew_active  = slew_mag_r != '0;
-  assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
-
-  always_comb begin
-    o_reg_rdata = '0;
-    case (reg_word)
-      REG_STATUS:     o_reg_rdata = {26'd0, epoch_binary, 2'd0, slew_active, jump_pending};
-      REG_INCR_FRAC:  o_reg_rdata = incr_stage_r;
-      REG_INCR_NS:    o_reg_rdata = {30'd0, incr_r.nsec};
-      REG_SEC_HI:     o_reg_rdata = {16'd0, shadow_sec_r[SEC_W-1:32]};
-      REG_SEC_LO:     o_reg_rdata = shadow_sec_r[31:0];
-      REG_NSEC:       o_reg_rdata = {2'd0, shadow_nsec_r};
-      REG_RES_HI:     o_reg_rdata = shadow_res_r[CORR_W-1:32];
-      REG_RES_LO:     o_reg_rdata = shadow_res_r[31:0];
-      REG_SLEW_TOTAL: o_reg_rdata = slew_total_r;
-      REG_SLEW_RATE:  o_reg_rdata = {1'b0, slew_rate_r};
-      default:        o_reg_rdata = '0;
-    endcase
-  end
+  // read-only words ignore writes
+  logic unused_writes;
+  assign unused_writes = ^{reg_write[REG_STATUS], reg_write[REG_RES_HI], reg_write[REG_RES_LO]};
 
   // ==========================================================================
   // Increment and shadows
   // ==========================================================================
-  always_comb begin
-    incr_stage_nxt = write_incr_frac ? i_reg.wdata : incr_stage_r;
-    incr_nxt = incr_r;
-    if (write_incr_ns) begin
-      incr_nxt = '{nsec: i_reg.wdata[INCR_NS_W-1:0], frac: incr_stage_r};
-    end
-  end
+  assign incr_nxt = '{nsec: i_reg.wdata[INCR_NS_W-1:0], frac: incr_stage_r};
 
-  always_comb begin
-    shadow_sec_nxt  = shadow_sec_r;
-    shadow_nsec_nxt = shadow_nsec_r;
-    shadow_res_nxt  = shadow_res_r;
-    if (do_capture) begin
-      shadow_sec_nxt  = tod_r.sec;
-      shadow_nsec_nxt = tod_r.nsec;
-      shadow_res_nxt  = res_r[RES_W-1:RES_HIDDEN_W];
-    end
-    if (write_sec_hi) begin
-      shadow_sec_nxt[SEC_W-1:32] = i_reg.wdata[SEC_W-33:0];
-    end
-    if (write_sec_lo) begin
-      shadow_sec_nxt[31:0] = i_reg.wdata;
-    end
-    if (write_nsec) begin
-      shadow_nsec_nxt = i_reg.wdata[NSEC_W-1:0];
-    end
-  end
+  agr_bank #(
+      .WIDTH      ($bits(incr_t)),
+      .RESET      (1'b1),
+      .RESET_VALUE(INCR_NOMINAL)
+  ) u_incr_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_incr_ns),
+      .i_d    (incr_nxt),
+      .o_q    (incr_r)
+  );
+
+  agr_bank #(
+      .WIDTH      (FRAC_W),
+      .RESET      (1'b1),
+      .RESET_VALUE(INCR_NOMINAL.frac)
+  ) u_incr_stage_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_incr_frac),
+      .i_d    (i_reg.wdata),
+      .o_q    (incr_stage_r)
+  );
+
+  // Shadow words take the time of day at a capture and the data at a write,
+  // which come from different words and never meet.
+  logic [SEC_W-33:0] shadow_sec_high_nxt;
+  logic [31:0] shadow_sec_low_nxt;
+  nsec_t shadow_nsec_nxt;
+
+  assign shadow_sec_high_nxt = write_sec_hi ? i_reg.wdata[SEC_W-33:0] : tod_r.sec[SEC_W-1:32];
+  assign shadow_sec_low_nxt = write_sec_lo ? i_reg.wdata : tod_r.sec[31:0];
+  assign shadow_nsec_nxt = write_nsec ? i_reg.wdata[NSEC_W-1:0] : tod_r.nsec;
+
+  agr_bank #(
+      .WIDTH(SEC_W - 32),
+      .RESET(1'b1)
+  ) u_shadow_sec_high_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture | write_sec_hi),
+      .i_d    (shadow_sec_high_nxt),
+      .o_q    (shadow_sec_r[SEC_W-1:32])
+  );
+
+  agr_bank #(
+      .WIDTH(32),
+      .RESET(1'b1)
+  ) u_shadow_sec_low_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture | write_sec_lo),
+      .i_d    (shadow_sec_low_nxt),
+      .o_q    (shadow_sec_r[31:0])
+  );
+
+  agr_bank #(
+      .WIDTH(NSEC_W),
+      .RESET(1'b1)
+  ) u_shadow_nsec_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture | write_nsec),
+      .i_d    (shadow_nsec_nxt),
+      .o_q    (shadow_nsec_r)
+  );
+
+  agr_bank #(
+      .WIDTH(CORR_W),
+      .RESET(1'b1)
+  ) u_shadow_res_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (do_capture),
+      .i_d    (res_r[RES_W-1:RES_HIDDEN_W]),
+      .o_q    (shadow_res_r)
+  );
 
   // ==========================================================================
   // Load and step scheduling
@@ -317,13 +371,6 @@ module agr_phc
   logic [SLEW_HIGH_W-1:0] mag_high_left;
   logic [SLEW_MAG_W-1:0] mag_left;
   logic mag_high_set;
-  logic [SLEW_LOW_W+1:0] write_mag;
-  logic [SLEW_LOW_W+1:0] write_amount;
-  logic [SLEW_LOW_W+1:0] write_rate;
-  logic [SLEW_LOW_W:0] write_majority;
-  logic [SLEW_LOW_W+1:0] write_sum;
-  logic [SLEW_LOW_W+1:0] write_carry;
-  logic [SLEW_LOW_W+1:0] write_diff;
   logic covers_rate;
   logic covers_written;
   logic [SLEW_RATE_W-1:0] amount_kept;
@@ -331,11 +378,31 @@ module agr_phc
   logic [SLEW_RATE_W-1:0] slew_amount;
   logic [SLEW_RATE_W-1:0] slew_amount_nxt;
 
-  assign slew_amount = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
+  assign slew_amount  = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
 
-  assign slew_total_nxt = write_slew_total ? i_reg.wdata : slew_total_r;
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
-  assign slew_rate_nxt = write_slew_rate ? rate_written : slew_rate_r;
+
+  agr_bank #(
+      .WIDTH(SLEW_TOTAL_W),
+      .RESET(1'b1)
+  ) u_slew_total_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_slew_total),
+      .i_d    (i_reg.wdata),
+      .o_q    (slew_total_r)
+  );
+
+  agr_bank #(
+      .WIDTH(SLEW_RATE_W),
+      .RESET(1'b1)
+  ) u_slew_rate_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_slew_rate),
+      .i_d    (rate_written),
+      .o_q    (slew_rate_r)
+  );
   assign slew_total_abs = slew_total_r[SLEW_TOTAL_W-1] ? -slew_total_r : slew_total_r;
 
   // remainder after this edge, upper half by carry select
@@ -352,18 +419,10 @@ module agr_phc
   // Below the rate the remainder empties and the kept amount is zero.
   assign covers_rate = mag_high_set || (mag_low >= {slew_rate_r, 1'b0});
 
-  // Remainder minus amount minus written rate, carry-saved. Each inversion
-  // owes a one, paid by the free carry bit and the carry-in.
-  assign write_mag = {2'b00, mag_low};
-  assign write_amount = ~{3'b000, slew_amount};
-  assign write_rate = ~{3'b000, rate_written};
-  assign write_sum = write_mag ^ write_amount ^ write_rate;
-  assign write_majority = (write_mag[SLEW_LOW_W:0] & write_amount[SLEW_LOW_W:0])
-      | (write_mag[SLEW_LOW_W:0] & write_rate[SLEW_LOW_W:0])
-      | (write_amount[SLEW_LOW_W:0] & write_rate[SLEW_LOW_W:0]);
-  assign write_carry = {write_majority, 1'b1};
-  assign write_diff = write_sum + write_carry + 1'b1;
-  assign covers_written = mag_high_set || !write_diff[SLEW_LOW_W+1];
+  // Without the high half the remainder is at least the amount, so what is
+  // left after this edge is the low difference alone.
+  assign covers_written = mag_high_set
+      || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_written));
 
   assign amount_kept = covers_rate ? slew_rate_r : mag_left[SLEW_RATE_W-1:0];
   assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
@@ -475,9 +534,9 @@ module agr_phc
   assign wrap_up = ~sum_wrap[SUM_W-1];
   assign wrap_down = sum_keep[SUM_W-1];
 
-  // Seconds for the three wrap outcomes are summed in parallel, each with
-  // the wrap as a constant third operand and the fold as the carry-in. The
-  // carry-save steps differ, so the three adders share no partial sum.
+  // An increment of at least 1 ns outweighs any slew amount, so only a
+  // folded step can borrow, and then the seconds are the plain sum. The
+  // other two outcomes are summed in parallel with the fold as the carry-in.
   function automatic sec_t sec_add(input sec_t a, input sec_t b, input sec_t c,
                                    input logic carry_in);
     logic [SEC_W-2:0] carry;
@@ -494,7 +553,7 @@ module agr_phc
   assign sec_step = fire_step_r ? shadow_sec_r : '0;
   assign sec_base = sec_add(tod_r.sec, sec_step, '0, fire_fold_r);
   assign sec_up   = sec_add(tod_r.sec, sec_step, SEC_W'(1), fire_fold_r);
-  assign sec_down = sec_add(tod_r.sec, sec_step, '1, fire_fold_r);
+  assign sec_down = tod_r.sec + sec_step;
 
   always_comb begin
     if (fire_load) begin
@@ -569,78 +628,62 @@ module agr_phc
   // unchanged for the whole handshake.
   logic snap_busy;
   logic [NUM_PORTS-1:0] snap_grant;
+  logic snap_take;
 
-  assign snap_busy  = snap_ack_r != '0;
+  assign snap_busy = snap_ack_r != '0;
   assign snap_grant = i_snap_req & (~i_snap_req + 1'b1);
+  assign snap_take = ~snap_busy & (i_snap_req != '0);
+  assign snap_ack_nxt = snap_busy ? snap_ack_r & i_snap_req : snap_grant;
 
-  always_comb begin
-    snap_nxt = snap_r;
-    if (snap_busy) begin
-      snap_ack_nxt = snap_ack_r & i_snap_req;
-    end else begin
-      snap_ack_nxt = snap_grant;
-      if (i_snap_req != '0) begin
-        snap_nxt = o_res;
-      end
-    end
-  end
+  // read only under an acknowledge, so it needs no reset
+  agr_bank #(
+      .WIDTH(CORR_W),
+      .RESET(1'b0)
+  ) u_snap_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (snap_take),
+      .i_d    (o_res),
+      .o_q    (snap_r)
+  );
 
   // ==========================================================================
   // State
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tod_r         <= '0;
-      res_r         <= '0;
-      res_ones_r    <= '0;
-      incr_r        <= INCR_NOMINAL;
-      incr_stage_r  <= INCR_NOMINAL.frac;
-      shadow_sec_r  <= '0;
-      shadow_nsec_r <= '0;
-      shadow_res_r  <= '0;
-      slew_total_r  <= '0;
-      slew_rate_r   <= '0;
-      slew_mag_r    <= '0;
-      slew_neg_r    <= 1'b0;
-      slew_term_r   <= '0;
-      jump_state_r  <= JUMP_IDLE;
-      jump_load_r   <= 1'b0;
-      fire_step_r   <= 1'b0;
-      fire_fold_r   <= 1'b0;
-      hold_r        <= '0;
-      epoch_gray_r  <= '0;
-      step_pulse_r  <= 1'b0;
-      res_gray_r    <= '0;
-      snap_ack_r    <= '0;
+      tod_r        <= '0;
+      res_r        <= '0;
+      res_ones_r   <= '0;
+      slew_mag_r   <= '0;
+      slew_neg_r   <= 1'b0;
+      slew_term_r  <= '0;
+      jump_state_r <= JUMP_IDLE;
+      jump_load_r  <= 1'b0;
+      fire_step_r  <= 1'b0;
+      fire_fold_r  <= 1'b0;
+      hold_r       <= '0;
+      epoch_gray_r <= '0;
+      step_pulse_r <= 1'b0;
+      res_gray_r   <= '0;
+      snap_ack_r   <= '0;
     end else begin
-      tod_r         <= tod_nxt;
-      res_r         <= res_nxt;
-      res_ones_r    <= res_ones_nxt;
-      incr_r        <= incr_nxt;
-      incr_stage_r  <= incr_stage_nxt;
-      shadow_sec_r  <= shadow_sec_nxt;
-      shadow_nsec_r <= shadow_nsec_nxt;
-      shadow_res_r  <= shadow_res_nxt;
-      slew_total_r  <= slew_total_nxt;
-      slew_rate_r   <= slew_rate_nxt;
-      slew_mag_r    <= slew_mag_nxt;
-      slew_neg_r    <= slew_neg_nxt;
-      slew_term_r   <= slew_term_nxt;
-      jump_state_r  <= jump_state_nxt;
-      jump_load_r   <= jump_load_nxt;
-      fire_step_r   <= fire_step_nxt;
-      fire_fold_r   <= fire_fold_nxt;
-      hold_r        <= hold_nxt;
-      epoch_gray_r  <= epoch_gray_nxt;
-      step_pulse_r  <= jump_fire;
-      res_gray_r    <= res_gray_nxt;
-      snap_ack_r    <= snap_ack_nxt;
+      tod_r        <= tod_nxt;
+      res_r        <= res_nxt;
+      res_ones_r   <= res_ones_nxt;
+      slew_mag_r   <= slew_mag_nxt;
+      slew_neg_r   <= slew_neg_nxt;
+      slew_term_r  <= slew_term_nxt;
+      jump_state_r <= jump_state_nxt;
+      jump_load_r  <= jump_load_nxt;
+      fire_step_r  <= fire_step_nxt;
+      fire_fold_r  <= fire_fold_nxt;
+      hold_r       <= hold_nxt;
+      epoch_gray_r <= epoch_gray_nxt;
+      step_pulse_r <= jump_fire;
+      res_gray_r   <= res_gray_nxt;
+      snap_ack_r   <= snap_ack_nxt;
     end
-  end
-
-  // The snapshot is read only under an acknowledge, so it needs no reset.
-  always_ff @(posedge i_clk) begin
-    snap_r <= snap_nxt;
   end
 
   // ==========================================================================
@@ -689,6 +732,8 @@ module agr_phc
   assert property (wrap_up |-> sum_wrap[SUM_W-3:FRAC_W] < NSEC_PER_SEC);
   a_borrow_range :
   assert property (wrap_down |-> &sum_keep[SUM_W-1:FRAC_W+BORROW_W]);
+  a_borrow_fold :
+  assert property (wrap_down |-> fire_fold_r);
 
   // residence counter
   logic [RES_GROUPS-1:1] res_ones_check;
@@ -737,6 +782,8 @@ module agr_phc
   a_slew_amount :
   assert property (slew_amount == ((slew_mag_r >= SLEW_MAG_W'(slew_rate_r)) ?
       slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0]));
+  a_slew_within :
+  assert property (SLEW_MAG_W'(slew_amount) <= slew_mag_r);
   a_slew_shrinks :
   assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
 
@@ -748,11 +795,9 @@ module agr_phc
   a_snap_rise :
   assert property (past_valid_r |-> (o_snap_ack & ~$past(o_snap_ack) & ~$past(i_snap_req)) == '0);
 
-  // register access
-  a_access_one :
-  assert property (!(i_reg.wr && i_reg.rd));
-  a_err_access :
-  assert property (o_reg_err |-> reg_access);
+  // increment from 1 ns to 4 ns less one fraction unit
+  a_incr_range :
+  assert property (incr_r.nsec != '0);
 `endif
 
 endmodule
