@@ -290,8 +290,8 @@ module agr_edit
   // carry-save levels and one add. The +1 of each negated term rides in a
   // free carry bit. The egress hint is registered a cycle after the sample
   // and joins here, so the tightest add, at e+2, needs no operand add first.
-  logic  [DATA_W-1:0] window_low;
-  logic  [DATA_W-1:0] window_high;
+  logic  [2*DATA_W-1:0] window_l2;
+  logic  [2*DATA_W-1:0] window_udp;
   logic  [DATA_W-1:0] old_lanes;
   corr_t              old_corr;
   corr_t              term_time;
@@ -306,41 +306,50 @@ module agr_edit
 
   // The action and field place are taken a cycle late, since they settle at
   // the end of the frame decode. They hold for the frame by the first add.
-  logic               add_time_r;
+  // The selects are one-hot, so each operand bit passes one gate to the
+  // carry-save levels.
+  localparam int WIN_L2_LOW = 0;
+  localparam int WIN_L2_HIGH = 1;
+  localparam int WIN_UDP_LOW = 2;
+  localparam int WIN_UDP_HIGH = 3;
+  localparam int WINDOWS = 4;
+
+  logic               add_plus_r;
   logic               add_sub_r;
   logic               add_asym_r;
-  logic               add_udp_r;
-  logic               add_upper_r;
+  logic [WINDOWS-1:0] add_window_r;
 
   always_ff @(posedge i_clk) begin
-    add_time_r  <= op_time;
-    add_sub_r   <= op_sub;
-    add_asym_r  <= lead_action.asym;
-    add_udp_r   <= class_udp;
-    add_upper_r <= corr_lane[2];
-  end
-
-  always_comb begin
-    if (add_udp_r) begin
-      window_low  = word_r2.data;
-      window_high = i_line[1].data;
-    end else begin
-      window_low  = word_r5.data;
-      window_high = word_r4.data;
-    end
+    add_plus_r                 <= lead_op == OP_ADD;
+    add_sub_r                  <= op_sub;
+    add_asym_r                 <= lead_action.asym;
+    add_window_r[WIN_L2_LOW]   <= !class_udp && !corr_lane[2];
+    add_window_r[WIN_L2_HIGH]  <= !class_udp && corr_lane[2];
+    add_window_r[WIN_UDP_LOW]  <= class_udp && !corr_lane[2];
+    add_window_r[WIN_UDP_HIGH] <= class_udp && corr_lane[2];
   end
 
   // correctionField starts in lane 2 or 6, as its header does
-  assign old_lanes = add_upper_r ? DATA_W'({window_high, window_low} >> (BYTE_W * 6)) :
-      DATA_W'({window_high, window_low} >> (BYTE_W * 2));
+  always_comb begin
+    window_l2  = {word_r4.data, word_r5.data};
+    window_udp = {i_line[1].data, word_r2.data};
+    old_lanes  = (DATA_W'(window_l2 >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_L2_LOW]}}) |
+        (DATA_W'(window_l2 >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_L2_HIGH]}}) |
+        (DATA_W'(window_udp >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_UDP_LOW]}}) |
+        (DATA_W'(window_udp >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_UDP_HIGH]}});
+  end
+
   assign old_corr = swap_bytes(old_lanes);
 
   assign asym_neg = !INGRESS && add_asym_r;
 
   always_comb begin
-    term_time = add_time_r ? (add_sub_r ? ~i_operand : i_operand) : '0;
+    term_time = (i_operand & {CORR_W{add_plus_r}}) | (~i_operand & {CORR_W{add_sub_r}});
     term_hint = '0;
-    if (!INGRESS && add_time_r) term_hint = add_sub_r ? ~CORR_W'(i_hint) : CORR_W'(i_hint);
+    if (!INGRESS) begin
+      term_hint = (CORR_W'(i_hint) & {CORR_W{add_plus_r}}) |
+          (~CORR_W'(i_hint) & {CORR_W{add_sub_r}});
+    end
     term_asym = '0;
     if (add_asym_r) begin
       term_asym = {{(CORR_W - ASYM_W) {asym_r[ASYM_W-1]}}, asym_r};
@@ -362,20 +371,45 @@ module agr_edit
     };
   end
 
-  // The add is split in halves, and the high half is added for both carries
-  // in, so the L2 sum reaches R6 behind a 32-bit add. The halves are kept
-  // apart, because merged they would form one 64-bit carry chain again.
-  localparam int HALF_W = CORR_W / 2;
+  // The add is built from 8-bit blocks. Each upper block is added for both
+  // carries in, and the block carries run through one AND-OR a block and
+  // pick the results, so no carry ripples through more than one block. The
+  // blocks are kept apart, because merged they would form one 64-bit carry
+  // chain again.
+  localparam int BLOCK_W = 8;
+  localparam int BLOCKS = CORR_W / BLOCK_W;
 
-  (* keep *)logic [  HALF_W:0] sum_low;
-  (* keep *)logic [HALF_W-1:0] sum_high;
-  (* keep *)logic [HALF_W-1:0] sum_high_carry;
+  logic [BLOCKS:0] block_carry;
 
-  assign sum_low = {1'b0, sum_2[HALF_W-1:0]} + {1'b0, carry_2[HALF_W-1:0]} +
-      (HALF_W + 1)'(add_sub_r && !INGRESS);
-  assign sum_high = sum_2[CORR_W-1:HALF_W] + carry_2[CORR_W-1:HALF_W];
-  assign sum_high_carry = sum_2[CORR_W-1:HALF_W] + carry_2[CORR_W-1:HALF_W] + 1'b1;
-  assign corr_sum = {sum_low[HALF_W] ? sum_high_carry : sum_high, sum_low[HALF_W-1:0]};
+  assign block_carry[0] = add_sub_r && !INGRESS;
+
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    (* keep *)logic [BLOCK_W:0] plain;
+    logic [BLOCK_W-1:0] part_sum;
+    logic [BLOCK_W-1:0] part_carry;
+
+    assign part_sum   = sum_2[BLOCK_W*block+:BLOCK_W];
+    assign part_carry = carry_2[BLOCK_W*block+:BLOCK_W];
+
+    if (block == 0) begin : g_first
+      assign plain = {1'b0, part_sum} + {1'b0, part_carry} + (BLOCK_W + 1)'(block_carry[0]);
+      assign block_carry[1] = plain[BLOCK_W];
+      assign corr_sum[BLOCK_W-1:0] = plain[BLOCK_W-1:0];
+    end else begin : g_upper
+      (* keep *)logic [BLOCK_W:0] carried;
+
+      assign plain = {1'b0, part_sum} + {1'b0, part_carry};
+      assign carried = {1'b0, part_sum} + {1'b0, part_carry} + 1'b1;
+      assign block_carry[block+1] = plain[BLOCK_W] || (carried[BLOCK_W] && block_carry[block]);
+      assign corr_sum[BLOCK_W*block+:BLOCK_W] = block_carry[block] ? carried[BLOCK_W-1:0] :
+          plain[BLOCK_W-1:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_carry;
+  assign unused_carry = block_carry[BLOCKS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
 
   // ==========================================================================
@@ -599,9 +633,12 @@ module agr_edit
 
   // the late action and field place match the current ones at the add
   a_add_settled :
-  assert property (o_corr_load |-> add_time_r == op_time && add_sub_r == op_sub &&
-                   add_asym_r == lead_action.asym && add_udp_r == class_udp &&
-                   add_upper_r == corr_lane[2] && corr_lane[1:0] == 2'b10);
+  assert property (o_corr_load |-> add_plus_r == (lead_op == OP_ADD) && add_sub_r == op_sub &&
+                   add_asym_r == lead_action.asym && $onehot(add_window_r) &&
+                   add_window_r[WIN_UDP_LOW] == (class_udp && !corr_lane[2]) &&
+                   add_window_r[WIN_UDP_HIGH] == (class_udp && corr_lane[2]) &&
+                   add_window_r[WIN_L2_HIGH] == (!class_udp && corr_lane[2]) &&
+                   corr_lane[1:0] == 2'b10);
 
   // a lost frame is never edited
   a_lost_unedited :
