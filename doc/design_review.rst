@@ -295,10 +295,10 @@ fcs. The findings are listed below.
        runs again on the FCS word and fails on the idles after the terminate. A trailer at 2040 passes, and
        main fails in the same way.
      - Serious
-     - Open, listed in the known-issues list. The proposed fix is a passed flag for the trailer check, as
-       the other fields have, so that a saturated word index cannot repeat it.
-     - planned (tb_agr_path, trailers at line offsets 2040 to 2047, with the reference taking a trailer
-       beyond 2047 as none)
+     - The trailer check has a passed flag, as the other fields have, so that a saturated word index
+       cannot repeat it. The specification states the longest accepted frame (16,383 bytes).
+     - tb_agr_path (UDP/IPv6 frames of 2,040 to 2,060 and 16,383 bytes in both start lanes, with the
+       reference taking a trailer beyond 2047 as none)
    * - 2
      - tb_agr_path fails on edit at seeds 21, 22, 32 and 51. An error character sits on domainNumber
        (byte H+4), which cuts no field, and the reference expects the domain byte as it was before the

@@ -195,6 +195,10 @@ Positions inside the path are counted in line offsets. The line offset of a fram
 plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the data word,
 where data word 0 is the word after the start word. Position counters saturate at line offset 2047.
 
+The longest accepted frame is 16,383 bytes from frame byte 0 through the FCS. The FCS is found from the
+terminate, so it is updated at every accepted length, and a UDP/IPv6 trailer with a byte beyond line offset
+2047 is handled as absent (section 8.2).
+
 Latency
 -------
 

@@ -113,11 +113,6 @@ figures are in the README.
      - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
        from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
        word without FCS bytes, which agr_fcs asserts in simulation only.
-   * - A UDP/IPv6 trailer at line offsets 2042 to 2046 makes the frame count as errored
-     - The trailer and the FCS are written correctly, but the word index saturates at 255, so the trailer
-       check runs again on the FCS word and fails on the idles after the terminate. The frame is counted
-       errored instead of edited and offers no queue entry. Found by the review of the path redesign and
-       not fixed. No test in make test covers it.
    * - tb_agr_path fails at seeds 21, 22, 32 and 51
      - Those seeds put an error character on domainNumber, which cuts no field. The testbench's reference
        expects the domain byte from before the error, and the path reports 0xFE from the line. The

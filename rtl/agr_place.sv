@@ -177,6 +177,7 @@ module agr_place
   logic    corr_fail;
   logic    origin_fail;
   logic    at_trailer;
+  logic    trailer_pass_r;
   logic    trailer_short;
   logic    trailer_ok;
   logic    trailer_fail;
@@ -213,7 +214,10 @@ module agr_place
   assign at_corr_next = i_out_data && (rel_widx == corr_word + 1'b1);
   assign at_origin = i_out_data && (rel_widx == origin_word);
   assign at_origin_next = i_out_data && (rel_widx == origin_word + 1'b1);
-  assign at_trailer = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
+  // The word index saturates, so a trailer in the last word below it meets
+  // its word again in the FCS and terminate words. It is checked once.
+  assign at_trailer = i_out_data && !trailer_pass_r &&
+      (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
 
   // The checks below assume frame byte 63 has entered. That can first be
   // known from the word entering in this cycle, so the assumption is
@@ -412,6 +416,7 @@ module agr_place
       head_pass_r      <= 1'b0;
       corr_pass_r      <= 1'b0;
       origin_pass_r    <= 1'b0;
+      trailer_pass_r   <= 1'b0;
       corr_loaded_r    <= 1'b0;
       wrote_r          <= 1'b0;
       corr_done_r      <= 1'b0;
@@ -422,6 +427,7 @@ module agr_place
       head_pass_r      <= lead_long && head_pass;
       corr_pass_r      <= lead_long && corr_pass;
       origin_pass_r    <= lead_long && origin_pass;
+      trailer_pass_r   <= trailer_pass_r || (lead_long && !stopped && at_trailer);
       corr_loaded_r    <= corr_loaded_r || o_corr_load;
       wrote_r          <= wrote_now;
       corr_done_r      <= corr_done_now;

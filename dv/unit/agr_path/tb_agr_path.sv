@@ -20,6 +20,8 @@ module tb_agr_path;
   localparam longint unsigned TOD_STEP = {30'd0, 2'd2, 32'h8F5C_28F6};
   localparam longint unsigned NS_PER_SEC = 64'd1_000_000_000;
   localparam int OUT_DELAY = 6;
+  localparam int LINE_LAST = 2047;
+  localparam int LONGEST_FRAME = 16383;
 
   typedef byte unsigned bytes_t[$];
   typedef bit ctrl_t[$];
@@ -199,6 +201,8 @@ module tb_agr_path;
     int                            count_unterminated;
     int                            count_trailer;
     int                            count_trailer_cut;
+    int                            count_trailer_high;
+    int                            count_trailer_beyond;
 
     logic             [ LANES-1:0] lane_ctrl;
     logic             [DATA_W-1:0] lane_data;
@@ -225,6 +229,8 @@ module tb_agr_path;
       count_unterminated = 0;
       count_trailer      = 0;
       count_trailer_cut  = 0;
+      count_trailer_high   = 0;
+      count_trailer_beyond = 0;
       count_queued       = 0;
       lane               = 0;
     endfunction
@@ -487,8 +493,11 @@ module tb_agr_path;
       op_time = (op == OP_SUB) || (op == OP_ADD);
       nonzero = (action != '0);
       refused = !settings_valid || malformed || ((op_time || action.enqueue) && !time_valid);
+      // a trailer byte past the saturating line offset counts as no trailer
       class_ok  = (frame.kind == KIND_L2) || (frame.kind == KIND_IPV4) ||
-          (frame.kind == KIND_IPV6 && frame.udp_extra >= 2);
+          (frame.kind == KIND_IPV6 && frame.udp_extra >= 2 &&
+           udp + 6 + frame.msg_len + frame.udp_extra + (frame.lane4 ? 4 : 0) + 1 <= LINE_LAST);
+      if (frame.kind == KIND_IPV6 && frame.udp_extra >= 2 && !class_ok) count_trailer_beyond++;
       corr_en = cand && !lost && class_ok && (op_time || action.asym) && !refused;
       insert_en = cand && !lost && class_ok && !ingress && (op == OP_INSERT) && !refused;
       long_frame = (length >= MIN_EDIT_FRAME) && !is_ctrl[MIN_EDIT_FRAME-1];
@@ -592,6 +601,7 @@ module tb_agr_path;
           new_bytes[trailer] = value[15:8];
           new_bytes[trailer+1] = value[7:0];
           count_trailer++;
+          if (trailer + (frame.lane4 ? 4 : 0) >= 2040) count_trailer_high++;
         end
       end
 
@@ -893,6 +903,36 @@ module tb_agr_path;
     end
   endtask
 
+  // UDP/IPv6 frames of 2,040 to 2,060 bytes and of the longest accepted
+  // length, with the trailer in their last words, then an L2 frame of the
+  // longest length. The trailer lies around the saturating line offset, so
+  // it is written up to 2046 and counts as absent beyond.
+  task automatic send_long_frames(path_stream stream, int msg_type);
+    frame_t frame;
+    for (int upper = 0; upper < 2; upper++) begin
+      for (int length = 2040; length <= 2060; length++) begin
+        frame           = frame_default();
+        frame.kind      = KIND_IPV6;
+        frame.msg_type  = msg_type;
+        frame.lane4     = upper[0];
+        frame.two_step  = length[0];
+        frame.udp_extra = length - 110;
+        stream.send(frame);
+      end
+      frame           = frame_default();
+      frame.kind      = KIND_IPV6;
+      frame.msg_type  = msg_type;
+      frame.lane4     = upper[0];
+      frame.udp_extra = LONGEST_FRAME - 110;
+      stream.send(frame);
+      frame          = frame_default();
+      frame.msg_type = msg_type;
+      frame.lane4    = upper[0];
+      frame.min_len  = LONGEST_FRAME;
+      stream.send(frame);
+    end
+  endtask
+
   task automatic build_streams();
     frame_t frame;
     frame_t next;
@@ -1189,6 +1229,10 @@ module tb_agr_path;
       end
     end
 
+    // long frames, after the rollover, which needs the early time of day
+    tx.idle_words(4);
+    send_long_frames(tx, 0);
+
     // random mixture
     tx.idle_words(10);
     tx.settings = make_settings(act(1, OP_ADD, 0), act(1, OP_INSERT, 1), act(0, OP_SUB, 1),
@@ -1331,6 +1375,7 @@ module tb_agr_path;
     // IPv6 trailers, and trailers past the frame end with a frame right after
     send_trailers(rx, 0);
     send_spills(rx);
+    send_long_frames(rx, 0);
 
     // every candidate takes the error character while settings are invalid
     rx.idle_words(10);
@@ -1599,6 +1644,10 @@ module tb_agr_path;
     expect_least("egress trailer cut", tx.count_trailer_cut, 10);
     expect_least("ingress trailer", rx.count_trailer, 4);
     expect_least("ingress trailer cut", rx.count_trailer_cut, 10);
+    expect_least("egress trailer at line offsets 2040 to 2046", tx.count_trailer_high, 14);
+    expect_least("ingress trailer at line offsets 2040 to 2046", rx.count_trailer_high, 14);
+    expect_least("egress trailer beyond line offset 2047", tx.count_trailer_beyond, 22);
+    expect_least("ingress trailer beyond line offset 2047", rx.count_trailer_beyond, 22);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
     expect_least("egress queue entries", tx.count_queued, 10);
