@@ -305,9 +305,10 @@ fcs. The findings are listed below.
        error was placed, while the path reports 0xFE from the line. The reference takes sequenceId from the
        line.
      - Minor
-     - The reference takes the domain from the line as well. The specification does not give the tag of a
-       frame with a control character in domainNumber or sequenceId, and it should say so. Open.
-     - planned (tb_agr_path at several seeds)
+     - The specification now gives the tag as the data bits of domainNumber and sequenceId as they enter,
+       whatever their control bits, and says that a control character there cuts nothing. The reference
+       takes the domain from the line as well.
+     - tb_agr_path (control characters on both tag fields, seeds 1 to 4, 21, 22, 32 and 51)
    * - 3
      - The eight paths of the default build hold 7,304 flip-flops on edit and 7,285 merged, against 7,116
        on main, although an egress path alone falls from 940 to 919. Each ingress path now keeps its own new

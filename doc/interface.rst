@@ -286,6 +286,9 @@ or writes are listed below. Every field is big-endian on the wire.
      - Last two bytes of the UDP payload
      - Updated on UDP/IPv6
 
+The queue tag carries the data bits of domainNumber and sequenceId as they enter the path, whatever their
+control bits.
+
 Actions
 =======
 
@@ -372,6 +375,10 @@ leaves. In detail:
   character, whatever its action. The new frame is handled normally.
 * A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as errored if
   it is a candidate with a non-zero action. Fields written before the new start stay.
+
+A control character in a byte that no edit writes or reads and that the rules above do not name cuts nothing
+and does not change how the frame is counted. domainNumber and sequenceId are such bytes. flagField is written
+by insert and read by the UDP/IPv4 checksum edit, so the rules above apply to it.
 
 Counting
 --------

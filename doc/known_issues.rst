@@ -113,9 +113,5 @@ figures are in the README.
      - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
        from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
        word without FCS bytes, which agr_fcs asserts in simulation only.
-   * - tb_agr_path fails at seeds 21, 22, 32 and 51
-     - Those seeds put an error character on domainNumber, which cuts no field. The testbench's reference
-       expects the domain byte from before the error, and the path reports 0xFE from the line. The
-       specification does not say which is right. make test runs seed 1 only.
    * - The event unit's rules assume an increment from 1 ns to 4 ns
      - Below about 0.33 ns a capture could read 10^9 ns. The increment register allows smaller values.

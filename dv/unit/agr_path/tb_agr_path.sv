@@ -202,6 +202,7 @@ module tb_agr_path;
     int                            count_trailer;
     int                            count_trailer_cut;
     int                            count_trailer_high;
+    int                            count_tag_ctrl;
     int                            count_trailer_beyond;
 
     logic             [ LANES-1:0] lane_ctrl;
@@ -230,6 +231,7 @@ module tb_agr_path;
       count_trailer      = 0;
       count_trailer_cut  = 0;
       count_trailer_high   = 0;
+      count_tag_ctrl       = 0;
       count_trailer_beyond = 0;
       count_queued       = 0;
       lane               = 0;
@@ -669,8 +671,10 @@ module tb_agr_path;
       if (origin_nonzero) exp_origin_nonzero++;
 
       // Queue entries go with the counter event of an edited or skipped
-      // frame whose action has QUEUE. The tag of a frame that ends ahead of
-      // sequenceId is not specified.
+      // frame whose action has QUEUE. The tag carries the data bits of
+      // domainNumber and sequenceId as they enter, whatever their control
+      // bits. The tag of a frame that ends ahead of sequenceId is not
+      // specified.
       if (event_exp != '0) begin
         exp_event_ts.push_back((event_exp.edited || event_exp.skipped) && action.enqueue);
       end
@@ -681,7 +685,11 @@ module tb_agr_path;
         exp_ts_corr.push_back(operand);
         exp_ts_epoch.push_back(epoch_at(sample));
         exp_ts_no_domain.push_back(length <= ptp + PTP_DOMAIN);
-        exp_ts_domain.push_back(frame.domain);
+        exp_ts_domain.push_back((length > ptp + PTP_DOMAIN) ? old_bytes[ptp+PTP_DOMAIN] : 8'h00);
+        if (frame.error_at == ptp + PTP_DOMAIN || frame.error_at == ptp + PTP_SEQ_ID ||
+            frame.error_at == ptp + PTP_SEQ_ID + 1) begin
+          count_tag_ctrl++;
+        end
         exp_ts_type.push_back(frame.msg_type);
         count_queued++;
       end
@@ -933,6 +941,25 @@ module tb_agr_path;
     end
   endtask
 
+  // A control character on domainNumber or sequenceId of a queued frame
+  // with a correction action, on L2 in both lanes and on UDP/IPv4. The frame
+  // is edited and its tag carries the data bits of the line.
+  task automatic send_tag_errors(path_stream stream);
+    frame_t frame;
+    int     offsets[3] = '{PTP_DOMAIN, PTP_SEQ_ID, PTP_SEQ_ID + 1};
+    for (int index = 0; index < 6; index++) begin
+      frame          = frame_default();
+      frame.lane4    = index[0];
+      frame.error_at = 14 + offsets[index/2];
+      frame.error_char = index[1] ? CH_IDLE : CH_ERROR;
+      stream.send(frame);
+    end
+    frame          = frame_default();
+    frame.kind     = KIND_IPV4;
+    frame.error_at = 42 + PTP_DOMAIN;
+    stream.send(frame);
+  endtask
+
   task automatic build_streams();
     frame_t frame;
     frame_t next;
@@ -1000,6 +1027,9 @@ module tb_agr_path;
     frame.msg_type = 1;
     frame.lane4    = 1'b1;
     tx.send(frame);
+
+    // control characters on the tag bytes, which cut nothing
+    send_tag_errors(tx);
 
     // error character inside correctionField, both lanes
     for (int upper = 0; upper < 2; upper++) begin
@@ -1265,6 +1295,9 @@ module tb_agr_path;
       frame.kind     = index[0] ? KIND_IPV4 : KIND_L2;
       rx.send(frame);
     end
+
+    // control characters on the tag bytes, which cut nothing
+    send_tag_errors(rx);
 
     // Close frames of 64 bytes with two tags, 80 bytes from start to start,
     // so the last correction word meets the next sample.
@@ -1648,6 +1681,8 @@ module tb_agr_path;
     expect_least("ingress trailer at line offsets 2040 to 2046", rx.count_trailer_high, 14);
     expect_least("egress trailer beyond line offset 2047", tx.count_trailer_beyond, 22);
     expect_least("ingress trailer beyond line offset 2047", rx.count_trailer_beyond, 22);
+    expect_least("egress control character on a tag byte", tx.count_tag_ctrl, 7);
+    expect_least("ingress control character on a tag byte", rx.count_tag_ctrl, 7);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
     expect_least("egress queue entries", tx.count_queued, 10);
