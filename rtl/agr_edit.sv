@@ -161,6 +161,8 @@ module agr_edit
   logic    [2:0] long_lane;
   widx_t         long_widx;
   logic          in_long_now;
+  logic          long_armed_r;
+  (* keep *)logic in_long_late;
   logic          in_long_r;
   action_t       in_action;
 
@@ -168,6 +170,15 @@ module agr_edit
   assign long_lane   = i_in_lane4 ? 3'd3 : 3'd7;
   assign long_widx   = i_in_lane4 ? widx_t'(8) : widx_t'(7);
   assign in_long_now = i_in_data && (i_in_widx == long_widx) && !i_in_ctrl_lanes[long_lane];
+
+  // The same decision with the word index compared a word ahead, so the
+  // entering word passes two gates before the edit masks. The lane of the
+  // start holds, since a new start is no data word.
+  always_ff @(posedge i_clk) begin
+    long_armed_r <= i_in_data && (i_in_widx == long_widx - 1'b1);
+  end
+
+  assign in_long_late = long_armed_r && i_in_data && !i_in_ctrl_lanes[long_lane];
   assign in_action   = actions_r[i_desc.msg_type[1:0]];
 
   always_ff @(posedge i_clk) begin
@@ -235,7 +246,7 @@ module agr_edit
   always_comb begin
     lead_desc = lead_held_r ? held_desc_r : i_desc;
     lead_hdr  = !lead_lost_r && (lead_held_r ? held_hdr_r : i_hdr_valid);
-    lead_long = lead_held_r ? held_long_r : (in_long_r || in_long_now);
+    lead_long = (lead_held_r ? held_long_r : in_long_r) || (!lead_held_r && in_long_late);
     if (INGRESS && lead_held_r) begin
       lead_action  = held_action_r;
       lead_set_ok  = held_set_ok_r;
@@ -416,6 +427,7 @@ module agr_edit
   // Field checks and placement
   // ==========================================================================
   logic stopped;
+  logic csum_cancel;
   logic wrote_now;
   logic corr_done_now;
   logic insert_done_now;
@@ -445,6 +457,7 @@ module agr_edit
       .o_direct_mask   (o_direct_mask),
       .o_corr_load     (o_corr_load),
       .o_stopped       (stopped),
+      .o_cancel        (csum_cancel),
       .o_wrote         (wrote_now),
       .o_corr_done     (corr_done_now),
       .o_insert_done   (insert_done_now),
@@ -576,7 +589,9 @@ module agr_edit
   assign o_corr_en   = corr_en;
   assign o_flags_clr = insert_en && lead_desc.two_step;
   assign o_origin_en = insert_en;
-  assign o_cancel    = stopped;
+  // Without frame byte 63 no field is placed, so the checksum unit is
+  // cancelled on the checks alone.
+  assign o_cancel    = csum_cancel;
 
   // ==========================================================================
   // Timestamp hand-off
@@ -639,6 +654,10 @@ module agr_edit
                    add_window_r[WIN_UDP_HIGH] == (class_udp && corr_lane[2]) &&
                    add_window_r[WIN_L2_HIGH] == (!class_udp && corr_lane[2]) &&
                    corr_lane[1:0] == 2'b10);
+
+  // the decision a word ahead is the decision of this word
+  a_long_late :
+  assert property (in_long_late == in_long_now);
 
   // a lost frame is never edited
   a_lost_unedited :

@@ -33,6 +33,7 @@ module agr_place
     // frame status
     output logic                     o_corr_load,
     output logic                     o_stopped,
+    output logic                     o_cancel,
     output logic                     o_wrote,
     output logic                     o_corr_done,
     output logic                     o_insert_done,
@@ -94,19 +95,33 @@ module agr_place
   // ==========================================================================
   frame_desc_t lead_desc;
   logic        lead_long;
+  logic        desc_csum_lead;
   logic        corr_en;
   logic        insert_en;
   logic        edit_en;
   logic        class_udp;
+  logic        class_ipv6;
   logic        csum_lead;
+  logic  [2:0] csum_lane;
 
-  assign lead_desc = i_desc;
-  assign lead_long = i_long;
-  assign corr_en   = i_corr_en;
-  assign insert_en = i_insert_en;
-  assign edit_en   = corr_en || insert_en;
-  assign class_udp = (lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6);
-  assign csum_lead = (lead_desc.cls == CLASS_IPV4) && !lead_desc.csum_zero;
+  assign lead_desc      = i_desc;
+  assign lead_long      = i_long;
+  assign desc_csum_lead = (lead_desc.cls == CLASS_IPV4) && !lead_desc.csum_zero;
+
+  // The enables and the class are taken a cycle late, off the descriptor
+  // select and the action lookup. They settle before the first field word
+  // leaves (four cycles after the header on egress, one after the end of
+  // the time window on ingress), and no field sits in the first data word.
+  always_ff @(posedge i_clk) begin
+    corr_en    <= i_corr_en;
+    insert_en  <= i_insert_en;
+    class_udp  <= (lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6);
+    class_ipv6 <= lead_desc.cls == CLASS_IPV6;
+    csum_lead  <= desc_csum_lead;
+    csum_lane  <= lead_desc.csum_off[2:0];
+  end
+
+  assign edit_en = corr_en || insert_en;
 
   // ==========================================================================
   // Field positions
@@ -128,7 +143,9 @@ module agr_place
   endfunction
 
   logic        hdr_upper;
-  widx_t       rel_widx;
+  logic        upper_r;
+  widx_t       rel_next;
+  widx_t       widx_next;
   widx_t       flags_word;
   widx_t       corr_word;
   widx_t       origin_word;
@@ -136,21 +153,61 @@ module agr_place
   logic  [2:0] flags_lane;
   logic  [2:0] corr_lane;
   logic  [2:0] origin_lane;
-  loff_t       csum_second;
+  widx_t       csum_second;
+  logic        step;
 
   always_comb begin
     hdr_upper   = lead_desc.ptp_off[2];
-    rel_widx    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]);
+    rel_next    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]) + 1'b1;
+    widx_next   = i_out_widx + 1'b1;
     flags_word  = field_word(hdr_upper, PTP_FLAGS);
     corr_word   = field_word(hdr_upper, PTP_CORR);
     origin_word = field_word(hdr_upper, PTP_ORIGIN);
-    flags_lane  = field_lane(hdr_upper, PTP_FLAGS);
-    corr_lane   = field_lane(hdr_upper, PTP_CORR);
-    origin_lane = field_lane(hdr_upper, PTP_ORIGIN);
-    csum_second = lead_desc.csum_off + 1'b1;
+    csum_second = widx_t'((lead_desc.csum_off + 1'b1) >> 3);
     // the IPv4 checksum leaves one word ahead of the flags and is checked there
-    check_word  = csum_lead ? flags_word - 1'b1 : flags_word;
+    check_word  = desc_csum_lead ? flags_word - 1'b1 : flags_word;
   end
+
+  // Field words are found a word ahead and registered, so the descriptor
+  // select and the word compare stay off the checks and the edit masks.
+  // The header place is final four cycles before its first field leaves.
+  // The word index saturates, so no position is found after the last word
+  // below saturation, and a trailer there is met once.
+  logic at_check_r;
+  logic at_flags_r;
+  logic at_corr_r;
+  logic at_corr_next_r;
+  logic at_origin_r;
+  logic at_origin_next_r;
+  logic at_udp_add_r;
+  logic at_csum_r;
+  logic at_csum_second_r;
+  logic below_csum_r;
+
+  assign step = i_out_data && (i_out_widx != '1);
+
+  always_ff @(posedge i_clk) begin
+    upper_r          <= hdr_upper;
+    at_check_r       <= step && (rel_next == check_word);
+    at_flags_r       <= step && (rel_next == flags_word);
+    at_corr_r        <= step && (rel_next == corr_word);
+    at_corr_next_r   <= step && (rel_next == corr_word + 1'b1);
+    at_origin_r      <= step && (rel_next == origin_word);
+    at_origin_next_r <= step && (rel_next == origin_word + 1'b1);
+    at_udp_add_r     <= step &&
+        (rel_next == field_word(hdr_upper, CORR_LAST) - widx_t'(LINE_STAGES));
+    at_csum_r        <= step && (widx_next == lead_desc.csum_off[LOFF_W-1:3]);
+    at_csum_second_r <= step && (widx_next == csum_second);
+    if (i_out_sof) begin
+      below_csum_r <= 1'b1;
+    end else if (step) begin
+      below_csum_r <= widx_next < lead_desc.csum_off[LOFF_W-1:3];
+    end
+  end
+
+  assign flags_lane  = field_lane(upper_r, PTP_FLAGS);
+  assign corr_lane   = field_lane(upper_r, PTP_CORR);
+  assign origin_lane = field_lane(upper_r, PTP_ORIGIN);
 
   // ==========================================================================
   // Field checks
@@ -177,7 +234,6 @@ module agr_place
   logic    corr_fail;
   logic    origin_fail;
   logic    at_trailer;
-  logic    trailer_pass_r;
   logic    trailer_short;
   logic    trailer_ok;
   logic    trailer_fail;
@@ -208,16 +264,13 @@ module agr_place
     end
   end
 
-  assign at_check = i_out_data && (rel_widx == check_word);
-  assign at_flags = i_out_data && (rel_widx == flags_word);
-  assign at_corr = i_out_data && (rel_widx == corr_word);
-  assign at_corr_next = i_out_data && (rel_widx == corr_word + 1'b1);
-  assign at_origin = i_out_data && (rel_widx == origin_word);
-  assign at_origin_next = i_out_data && (rel_widx == origin_word + 1'b1);
-  // The word index saturates, so a trailer in the last word below it meets
-  // its word again in the FCS and terminate words. It is checked once.
-  assign at_trailer = i_out_data && !trailer_pass_r &&
-      (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
+  assign at_check = i_out_data && at_check_r;
+  assign at_flags = i_out_data && at_flags_r;
+  assign at_corr = i_out_data && at_corr_r;
+  assign at_corr_next = i_out_data && at_corr_next_r;
+  assign at_origin = i_out_data && at_origin_r;
+  assign at_origin_next = i_out_data && at_origin_next_r;
+  assign at_trailer = i_out_data && at_csum_r;
 
   // The checks below assume frame byte 63 has entered. That can first be
   // known from the word entering in this cycle, so the assumption is
@@ -238,11 +291,11 @@ module agr_place
   // The IPv6 trailer is the last field and is checked as its first byte
   // leaves. A frame that ends in an earlier word never reaches that check, so
   // its terminate word fails the trailer instead.
-  assign trailer_short = i_out_data && i_out_term && (i_out_widx < lead_desc.csum_off[LOFF_W-1:3]);
+  assign trailer_short = i_out_data && i_out_term && below_csum_r;
   assign trailer_ok = ((window_ctrl & span_mask(
-      qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
+      qpos_t'(csum_lane), qpos_t'(csum_lane) + TRAILER_SPAN
   )) == '0);
-  assign trailer_fail = !stop_r && edit_en && (lead_desc.cls == CLASS_IPV6) &&
+  assign trailer_fail = !stop_r && edit_en && class_ipv6 &&
       ((at_trailer && !trailer_ok) || trailer_short);
 
   assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
@@ -251,7 +304,7 @@ module agr_place
   // Before byte 63 has entered, no field has passed and every check met fails.
   assign stopped_short = stop_r || (head_en && at_check && !head_pass_r) ||
       (corr_check_en && at_corr && !corr_pass_r) || (insert_en && at_origin && !origin_pass_r) ||
-      (edit_en && (lead_desc.cls == CLASS_IPV6) && (at_trailer || trailer_short));
+      (edit_en && class_ipv6 && (at_trailer || trailer_short));
   assign stopped = lead_long ? stopped_long : stopped_short;
 
   assign head_pass = !stop_r && (head_pass_r || (head_en && at_check && head_ok));
@@ -264,15 +317,15 @@ module agr_place
   // Correction load
   // ==========================================================================
   logic compute_l2;
+  logic compute_l2_long;
   logic compute_udp;
   logic corr_loaded_r;
 
   // L2 adds as the first correction word leaves R5. UDP adds when the last
   // correction byte is in R1, so the checksum unit has the value in time.
-  assign compute_l2 = lead_long && corr_en && !class_udp && at_corr && corr_pass;
-  assign compute_udp = corr_en && class_udp && !stopped && i_out_data && (rel_widx == field_word(
-      hdr_upper, CORR_LAST
-  ) - widx_t'(LINE_STAGES));
+  assign compute_l2_long = corr_en && !class_udp && at_corr && corr_pass;
+  assign compute_l2 = lead_long && compute_l2_long;
+  assign compute_udp = corr_en && class_udp && !stopped && i_out_data && at_udp_add_r;
 
   assign o_corr_load = compute_l2 || compute_udp;
 
@@ -296,6 +349,11 @@ module agr_place
   lanes_t                corr_mask;
   lanes_t                origin_mask;
   lanes_t                csum_mask;
+  (* keep *)lanes_t      field_mask;
+  (* keep *)lanes_t      edit_lanes;
+  (* keep *)lanes_t      direct_lanes;
+  lanes_t                new_lanes;
+  (* keep *)logic [DATA_W-1:0] new_data;
 
   assign corr_source = swap_bytes(i_corr_held);
   assign corr_lanes = DATA_W'({corr_source, corr_source} << (BYTE_W * corr_lane) >> DATA_W);
@@ -305,7 +363,8 @@ module agr_place
   // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
   // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
   assign direct_source = swap_bytes(i_corr_sum);
-  assign direct_mask = (place_corr && compute_l2) ? corr_mask : '0;
+  assign direct_lanes = (place_corr && compute_l2_long) ? corr_mask : '0;
+  assign direct_mask = lead_long ? direct_lanes : '0;
   assign o_direct = corr_lane[2] ? direct_source << (BYTE_W * 6) : direct_source << (BYTE_W * 2);
   assign o_direct_mask = direct_mask;
 
@@ -319,21 +378,24 @@ module agr_place
     origin_lanes = origin_lanes << (BYTE_W * origin_lane);
   end
 
-  assign place_corr = lead_long && corr_en && corr_go && at_corr && (compute_l2 || corr_loaded_r);
+  // The places below take frame byte 63 as entered. Without it no field is
+  // placed (no field has passed), so the input word joins at the lane masks
+  // last, to keep it off the checks and the new bytes.
+  assign place_corr = corr_en && corr_go && at_corr && (compute_l2_long || corr_loaded_r);
   assign place_corr_next = corr_en && !stop_r && at_corr_next && corr_loaded_r &&
       (csum_lead ? head_pass_r : corr_pass_r);
-  assign place_flags = lead_long && insert_en && head_pass && at_flags;
-  assign place_origin = lead_long && insert_en && origin_pass && at_origin;
+  assign place_flags = insert_en && head_pass && at_flags;
+  assign place_origin = insert_en && origin_pass && at_origin;
   assign place_origin_next = insert_en && !stop_r && origin_pass_r && at_origin_next;
 
-  assign csum_first_here = i_out_data && (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]);
-  assign csum_second_here = i_out_data && (i_out_widx == csum_second[LOFF_W-1:3]);
-  assign place_csum = i_csum_write && edit_en && (csum_lead ? lead_long && head_pass : !stopped);
+  assign csum_first_here = i_out_data && at_csum_r;
+  assign csum_second_here = i_out_data && at_csum_second_r;
+  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped_long);
 
   always_comb begin
     csum_mask = '0;
-    if (csum_first_here) csum_mask[lead_desc.csum_off[2:0]] = 1'b1;
-    if (csum_second_here) csum_mask[csum_second[2:0]] = 1'b1;
+    if (csum_first_here) csum_mask[csum_lane] = 1'b1;
+    if (csum_second_here) csum_mask[csum_lane+1'b1] = 1'b1;
     csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
 
     corr_mask = '0;
@@ -346,31 +408,43 @@ module agr_place
   end
 
   always_comb begin
-    o_edit = word_r5;
+    new_data = word_r5.data;
     for (int lane = 0; lane < LANES; lane++) begin
       if (csum_mask[lane]) begin
-        o_edit.data[BYTE_W*lane+:BYTE_W] =
-            (csum_first_here && (lane == int'(lead_desc.csum_off[2:0]))) ?
+        new_data[BYTE_W*lane+:BYTE_W] =
+            (csum_first_here && (lane == int'(csum_lane))) ?
             i_csum_value[15:8] : i_csum_value[7:0];
       end
-      if (corr_mask[lane] && !direct_mask[lane]) begin
-        o_edit.data[BYTE_W*lane+:BYTE_W] = corr_lanes[BYTE_W*lane+:BYTE_W];
+      if (corr_mask[lane]) begin
+        new_data[BYTE_W*lane+:BYTE_W] = corr_lanes[BYTE_W*lane+:BYTE_W];
       end
       if (origin_mask[lane]) begin
-        o_edit.data[BYTE_W*lane+:BYTE_W] =
+        new_data[BYTE_W*lane+:BYTE_W] =
             place_origin ? origin_lanes[BYTE_W*lane+:BYTE_W] :
             origin_lanes[DATA_W+BYTE_W*lane+:BYTE_W];
       end
     end
     if (place_flags) begin
-      o_edit.data[BYTE_W*flags_lane+:BYTE_W] =
+      new_data[BYTE_W*flags_lane+:BYTE_W] =
           word_r5.data[BYTE_W*flags_lane+:BYTE_W] & ~TWO_STEP_MASK;
     end
   end
 
   always_comb begin
-    o_edit_mask = csum_mask | corr_mask | origin_mask;
-    if (place_flags) o_edit_mask[flags_lane] = 1'b1;
+    field_mask = csum_mask | corr_mask | origin_mask;
+    if (place_flags) field_mask[flags_lane] = 1'b1;
+  end
+
+  // the direct lanes keep their old bytes here and reach R6 behind the FCS unit
+  assign edit_lanes  = field_mask & ~direct_lanes;
+  assign o_edit_mask = lead_long ? field_mask : '0;
+  assign new_lanes   = lead_long ? edit_lanes : '0;
+
+  always_comb begin
+    o_edit = word_r5;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (new_lanes[lane]) o_edit.data[BYTE_W*lane+:BYTE_W] = new_data[BYTE_W*lane+:BYTE_W];
+    end
   end
 
   // ==========================================================================
@@ -389,12 +463,13 @@ module agr_place
   lanes_t origin_old_lanes;
 
   assign wrote_now = wrote_r || (o_edit_mask != '0);
-  assign corr_done_now = corr_done_r || (place_corr && (corr_lane == '0)) || place_corr_next;
+  assign corr_done_now = corr_done_r || (lead_long && place_corr && (corr_lane == '0)) ||
+      place_corr_next;
   assign insert_done_now = insert_done_r || place_origin_next;
 
   // UDP/IPv4 insertion takes the old originTimestamp as zero in the checksum
-  assign ipv4_insert = lead_desc.cls == CLASS_IPV4;
-  assign origin_old_lanes = (place_origin || place_origin_next) ? origin_mask : '0;
+  assign ipv4_insert = class_udp && !class_ipv6;
+  assign origin_old_lanes = lead_long ? origin_mask : '0;
 
   always_comb begin
     origin_old_nonzero = 1'b0;
@@ -416,7 +491,6 @@ module agr_place
       head_pass_r      <= 1'b0;
       corr_pass_r      <= 1'b0;
       origin_pass_r    <= 1'b0;
-      trailer_pass_r   <= 1'b0;
       corr_loaded_r    <= 1'b0;
       wrote_r          <= 1'b0;
       corr_done_r      <= 1'b0;
@@ -427,7 +501,6 @@ module agr_place
       head_pass_r      <= lead_long && head_pass;
       corr_pass_r      <= lead_long && corr_pass;
       origin_pass_r    <= lead_long && origin_pass;
-      trailer_pass_r   <= trailer_pass_r || (lead_long && !stopped && at_trailer);
       corr_loaded_r    <= corr_loaded_r || o_corr_load;
       wrote_r          <= wrote_now;
       corr_done_r      <= corr_done_now;
@@ -453,7 +526,8 @@ module agr_place
   assign o_insert_done    = insert_done_now;
   assign o_origin_nonzero = origin_nonzero_now;
   assign o_origin_pulse   = origin_pulse_r;
-  assign o_corr_write     = place_corr || place_corr_next;
+  assign o_corr_write     = (lead_long && place_corr) || place_corr_next;
+  assign o_cancel         = stopped_long;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
@@ -492,6 +566,45 @@ module agr_place
   // PTP headers start in lane 2 or 6
   a_header_lane :
   assert property (edit_en |-> lead_desc.ptp_off[1:0] == 2'(PTP_LANE_LOW));
+
+  // The registered positions are those of the descriptor in this cycle
+  // while an edit is enabled. The trailer word is left out, since it is met
+  // once where the direct compare would meet it again after saturation.
+  widx_t rel_now;
+  logic  first_word;
+
+  assign rel_now = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]);
+
+  // the first data word holds no field and sees the places of the frame before
+  always_ff @(posedge i_clk) begin
+    first_word <= i_out_sof;
+  end
+
+  a_positions :
+  assert property (edit_en && i_out_data && !first_word |-> upper_r == hdr_upper &&
+                   at_check_r == (rel_now == check_word) && at_flags_r == (rel_now == flags_word) &&
+                   at_corr_r == (rel_now == corr_word) &&
+                   at_corr_next_r == (rel_now == corr_word + 1'b1) &&
+                   at_origin_r == (rel_now == origin_word) &&
+                   at_origin_next_r == (rel_now == origin_word + 1'b1));
+
+  // the late enables, class and trailer place are those of this cycle
+  // wherever a field, the trailer or the frame end is met
+  a_late_enables :
+  assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next || at_origin ||
+                   at_origin_next || at_trailer || at_udp_add_r || i_out_term || i_csum_write) |->
+                   corr_en == i_corr_en && insert_en == i_insert_en && csum_lead == desc_csum_lead &&
+                   class_ipv6 == (lead_desc.cls == CLASS_IPV6) &&
+                   class_udp == ((lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6)));
+
+  a_trailer_place :
+  assert property (edit_en && class_ipv6 && i_out_data && !first_word |->
+                   csum_lane == lead_desc.csum_off[2:0] &&
+                   (!i_out_term || below_csum_r == (i_out_widx < lead_desc.csum_off[LOFF_W-1:3])));
+
+  a_csum_position :
+  assert property (edit_en && i_out_data && !first_word && (i_out_widx != '1) |->
+                   at_csum_r == (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]));
 
   // a frame without an edit, a lost one among them, is never written
   a_idle_unedited :
