@@ -533,7 +533,9 @@ Ingress operand
 
 F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress
 latency and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The
-ingress time is valid for the frame when the follower is locked in cycle s (section 7.3).
+ingress time is valid for the frame only when the follower is locked in cycle s and in every receive cycle
+from s+1 through s+6. A frame whose lock ends within those six cycles is handled as one whose time is invalid
+(sections 7.2 and 7.3).
 
 The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clock edge at which the start word is
 captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
@@ -707,7 +709,7 @@ while the error is in bound and is loaded again when it is not. The rules for o_
    * - Receive reset, or the synchronized core reset low
      - Cleared while the reset is seen
 
-The ingress time of the port is valid exactly while o_locked is high.
+The lock of the ingress time rule of section 9.4 is o_locked.
 
 Heartbeat, hold and lock status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -805,8 +807,9 @@ The behaviour of a follower and its watch in the cases below is part of the desi
        snapshot when its clock resumes, but a stop of 4 µs or more also raises the hold, which sends the
        follower back to WAIT before it can lock, and a shorter stop fails the age check
 
-In the windows above, a frame whose start falls in those receive cycles gets a wrong ingress time while the
-time is reported valid.
+In the windows above the follower reports lock with a wrong time for at most four receive cycles. Lock then
+falls within six cycles of the sample of a frame whose start falls in those cycles, so the path handles that
+frame as one whose ingress time is invalid (section 9.4).
 
 Acquisition and accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~~

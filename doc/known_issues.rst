@@ -29,8 +29,9 @@ The deviations below are part of the design and are stated in the interface spec
        character or ends early is affected.
    * - A follower reports lock with a stale time for a few receive cycles after its clock resumes from a
        stop (up to four) and after the core reset is asserted (up to three)
-     - The stop or the reset is seen only through synchronizers. A frame that starts in those cycles gets a
-       wrong ingress time while the time is valid.
+     - The stop or the reset is seen only through synchronizers. RX_LOCKED can read 1 for those cycles. The
+       path takes the time of a frame as valid only when lock holds through the sixth cycle after its
+       sample, so no frame is edited or queued with that time.
    * - At receive-clock offsets close to zero the ingress time has a static error of up to ±1.28 ns
      - The compare cannot see where the receive edge falls within a core cycle, and without drift that phase
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from

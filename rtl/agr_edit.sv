@@ -130,9 +130,18 @@ module agr_edit
   asym_t                     asym_r;
   logic                      set_ok_r;
   logic                      time_ok_r;
+  logic                      time_window;
+  logic                      time_lost;
 
   assign sample   = INGRESS ? i_in_sof : r6_sof_r;
   assign o_sample = sample;
+
+  // An ingress time is valid only when the follower stays locked from the
+  // sample through the sixth cycle after it, because a follower whose clock
+  // resumed or whose core reset was asserted reports lock a few cycles too
+  // long. The newest start is that young exactly while a start is in R1..R6.
+  assign time_window = INGRESS && (pending || i_out_sof || r6_sof_r);
+  assign time_lost   = time_window && !i_time_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,6 +153,8 @@ module agr_edit
       if (sample) begin
         set_ok_r  <= i_settings_valid;
         time_ok_r <= i_time_valid;
+      end else if (time_lost) begin
+        time_ok_r <= 1'b0;
       end
     end
   end
@@ -219,7 +230,16 @@ module agr_edit
       held_long_r    <= in_long_r;
       held_action_r  <= in_action;
       held_set_ok_r  <= set_ok_r;
-      held_time_ok_r <= time_ok_r;
+    end
+  end
+
+  // The frame moved aside may still be in its time window, with its start
+  // in R5 or R6.
+  always_ff @(posedge i_clk) begin
+    if (hand_off) begin
+      held_time_ok_r <= time_ok_r && !(INGRESS && !i_time_valid && (i_out_sof || r6_sof_r));
+    end else if (INGRESS && r6_sof_r && !i_time_valid) begin
+      held_time_ok_r <= 1'b0;
     end
   end
 

@@ -132,6 +132,7 @@ module tb_agr_path;
     int               gap;
     bit               no_term;
     hint_t            hint;
+    int               lock_drop;
   } frame_t;
 
   function automatic frame_t frame_default();
@@ -159,6 +160,7 @@ module tb_agr_path;
     frame.gap        = 12;
     frame.no_term    = 1'b0;
     frame.hint       = hint_t'(rnd_range(1000, 3_000_000));
+    frame.lock_drop  = -1;
     return frame;
   endfunction
 
@@ -203,6 +205,7 @@ module tb_agr_path;
     int                            count_trailer_cut;
     int                            count_trailer_high;
     int                            count_tag_ctrl;
+    int                            count_lock_drop;
     int                            count_trailer_beyond;
 
     logic             [ LANES-1:0] lane_ctrl;
@@ -232,6 +235,7 @@ module tb_agr_path;
       count_trailer_cut  = 0;
       count_trailer_high   = 0;
       count_tag_ctrl       = 0;
+      count_lock_drop      = 0;
       count_trailer_beyond = 0;
       count_queued       = 0;
       lane               = 0;
@@ -494,7 +498,9 @@ module tb_agr_path;
       if (ingress && op == OP_INSERT) op = OP_PASS;
       op_time = (op == OP_SUB) || (op == OP_ADD);
       nonzero = (action != '0);
-      refused = !settings_valid || malformed || ((op_time || action.enqueue) && !time_valid);
+      // the time is valid only if the lock holds from the sample through s+6
+      refused = !settings_valid || malformed || ((op_time || action.enqueue) && (!time_valid ||
+          (frame.lock_drop >= 1 && frame.lock_drop <= 6)));
       // a trailer byte past the saturating line offset counts as no trailer
       class_ok  = (frame.kind == KIND_L2) || (frame.kind == KIND_IPV4) ||
           (frame.kind == KIND_IPV6 && frame.udp_extra >= 2 &&
@@ -708,6 +714,10 @@ module tb_agr_path;
       if (!frame.no_term) begin
         put(1'b1, CH_TERM, 1'b1, CH_TERM);
         repeat (frame.gap) idle_byte();
+      end
+      if (frame.lock_drop >= 0) begin
+        for (int index = 0; index < 4; index++) tvalid_words[start+frame.lock_drop+index] = 1'b0;
+        count_lock_drop += (frame.lock_drop <= 6) ? 1 : 0;
       end
       frames++;
     endfunction
@@ -958,6 +968,24 @@ module tb_agr_path;
     frame.kind     = KIND_IPV4;
     frame.error_at = 42 + PTP_DOMAIN;
     stream.send(frame);
+  endtask
+
+  // The follower loses lock 1 to 7 cycles after the sample cycle, for four
+  // cycles. Up to the sixth cycle the frame's time is invalid, and a lock
+  // lost in the seventh cycle leaves it valid.
+  task automatic send_lock_drops(path_stream stream);
+    frame_t frame;
+    for (int drop = 1; drop <= 7; drop++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        frame           = frame_default();
+        frame.kind      = kind[0] ? KIND_IPV4 : KIND_L2;
+        frame.lane4     = drop[0];
+        frame.msg_type  = kind[0] ? 2 : 0;
+        frame.gap       = 40;
+        frame.lock_drop = drop;
+        stream.send(frame);
+      end
+    end
   endtask
 
   task automatic build_streams();
@@ -1298,6 +1326,9 @@ module tb_agr_path;
 
     // control characters on the tag bytes, which cut nothing
     send_tag_errors(rx);
+
+    // lock lost within and just after the time window of the sample
+    send_lock_drops(rx);
 
     // Close frames of 64 bytes with two tags, 80 bytes from start to start,
     // so the last correction word meets the next sample.
@@ -1683,6 +1714,7 @@ module tb_agr_path;
     expect_least("ingress trailer beyond line offset 2047", rx.count_trailer_beyond, 22);
     expect_least("egress control character on a tag byte", tx.count_tag_ctrl, 7);
     expect_least("ingress control character on a tag byte", rx.count_tag_ctrl, 7);
+    expect_least("ingress lock lost 1 to 6 cycles after the sample", rx.count_lock_drop, 12);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
     expect_least("egress queue entries", tx.count_queued, 10);
