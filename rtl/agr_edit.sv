@@ -159,12 +159,21 @@ module agr_edit
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (sample) begin
-      actions_r <= i_settings.actions;
-      asym_r    <= i_settings.asym;
-    end
-  end
+  localparam int SAMPLE_W = $bits(action_t) * EVENT_TYPES + ASYM_W;
+
+  logic [SAMPLE_W-1:0] sample_q;
+
+  agr_bank #(
+      .WIDTH(SAMPLE_W)
+  ) u_sample_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (sample),
+      .i_d    ({i_settings.actions, i_settings.asym}),
+      .o_q    (sample_q)
+  );
+
+  assign {actions_r, asym_r} = sample_q;
 
   // ==========================================================================
   // Entering frame
@@ -224,13 +233,57 @@ module agr_edit
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hand_off) begin
-      held_desc_r    <= i_desc;
-      held_long_r    <= in_long_r;
-      held_action_r  <= in_action;
-      held_set_ok_r  <= set_ok_r;
-    end
+  // Only messageType bits 1:0 are read, and ptp_off bits 1:0 always read
+  // 2'b10, so neither constant part is kept.
+  localparam int HELD_W = $bits(frame_desc_t) - 4 + $bits(action_t) + 2;
+  localparam logic [1:0] PTP_OFF_LOW = 2'b10;
+
+  logic        [HELD_W-1:0] held_q;
+  frame_desc_t              held_bits;
+
+  agr_bank #(
+      .WIDTH(HELD_W)
+  ) u_held_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (hand_off),
+      .i_d    ({
+        i_desc.cls,
+        i_desc.msg_type[1:0],
+        i_desc.domain,
+        i_desc.two_step,
+        i_desc.seq_id,
+        i_desc.ptp_off[7:2],
+        i_desc.csum_off,
+        i_desc.csum_zero,
+        i_desc.trailer,
+        i_desc.malformed,
+        in_long_r,
+        in_action,
+        set_ok_r
+      }),
+      .o_q    (held_q)
+  );
+
+  always_comb begin
+    held_bits = '0;
+    {
+      held_bits.cls,
+      held_bits.msg_type[1:0],
+      held_bits.domain,
+      held_bits.two_step,
+      held_bits.seq_id,
+      held_bits.ptp_off[7:2],
+      held_bits.csum_off,
+      held_bits.csum_zero,
+      held_bits.trailer,
+      held_bits.malformed,
+      held_long_r,
+      held_action_r,
+      held_set_ok_r
+    } = held_q;
+    held_bits.ptp_off[1:0]  = PTP_OFF_LOW;
+    held_desc_r = held_bits;
   end
 
   // The frame moved aside may still be in its time window, with its start

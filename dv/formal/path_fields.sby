@@ -24,10 +24,10 @@ short: depth 20
 smtbmc yices
 
 [script]
-egress_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
-ingress_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
-egress_gap_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
-ingress_gap_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+egress_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_fv_bank_model.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+ingress_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_fv_bank_model.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+egress_gap_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_fv_bank_model.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+ingress_gap_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_fv_bank_model.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
 prep -top agr_path
 flatten
 # time operands and the checksum sum only carry values into edited bytes,
@@ -45,6 +45,7 @@ setundef -anyseq
 ../../rtl/agr_tscalc.sv
 ../../rtl/agr_csum.sv
 ../../rtl/agr_fcs.sv
+agr_fv_bank_model.sv
 ../../rtl/agr_place.sv
 ../../rtl/agr_edit.sv
 ../../rtl/agr_path.sv

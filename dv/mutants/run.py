@@ -82,6 +82,9 @@ def run_test(root, test, options):
     return statuses[0] if len(statuses) == 1 else "missing"
 
 
+BANK_MODEL = Path("dv/formal/agr_fv_bank_model.sv")
+
+
 def run_proof(root, row, options):
     """Status of the equivalence proof of a survivor: proved, proof failed or None."""
     script = PROOFS / f"{row['id']}.sby"
@@ -91,6 +94,8 @@ def run_proof(root, row, options):
     shutil.copytree(PROOFS, work, ignore=COPY_IGNORED)
     shutil.copytree("rtl", work / "gold")
     shutil.copytree(root / "rtl", work / "gate")
+    # the proofs read register banks through their flip-flop model
+    shutil.copy(BANK_MODEL, work / BANK_MODEL.name)
 
     # the mutant's modules take a prefix, so both copies elaborate side by side
     sources = sorted((work / "gate").glob("*.sv"))
