@@ -16,6 +16,7 @@ module agr_edit
     input  logic                        i_in_lane4,
     input  widx_t                       i_in_widx,
     input  logic           [ LANES-1:0] i_in_ctrl_lanes,
+    input  logic           [ LANES-1:0] i_in_ctrl,
     // R5 tracker
     input  logic                        i_out_sof,
     input  logic                        i_out_data,
@@ -181,7 +182,8 @@ module agr_edit
   logic    [2:0] long_lane;
   widx_t         long_widx;
   logic          in_long_now;
-  logic          long_armed_r;
+  logic          armed_lane0_r;
+  logic          armed_lane4_r;
   (* keep *)logic in_long_late;
   logic          in_long_r;
   action_t       in_action;
@@ -191,14 +193,17 @@ module agr_edit
   assign long_widx   = i_in_lane4 ? widx_t'(8) : widx_t'(7);
   assign in_long_now = i_in_data && (i_in_widx == long_widx) && !i_in_ctrl_lanes[long_lane];
 
-  // The same decision with the word index compared a word ahead, so the
-  // entering word passes two gates before the edit masks. The lane of the
-  // start holds, since a new start is no data word.
+  // The same decision with the word index and the start lane taken a word
+  // ahead, so the entering word passes two gates before the edit masks. The
+  // lane of the start holds, since a new start is no data word, and every
+  // lane of that word belongs to the frame.
   always_ff @(posedge i_clk) begin
-    long_armed_r <= i_in_data && (i_in_widx == long_widx - 1'b1);
+    armed_lane0_r <= i_in_data && !i_in_lane4 && (i_in_widx == widx_t'(6));
+    armed_lane4_r <= i_in_data && i_in_lane4 && (i_in_widx == widx_t'(7));
   end
 
-  assign in_long_late = long_armed_r && i_in_data && !i_in_ctrl_lanes[long_lane];
+  assign in_long_late = i_in_data &&
+      ((armed_lane0_r && !i_in_ctrl[7]) || (armed_lane4_r && !i_in_ctrl[3]));
   assign in_action   = actions_r[i_desc.msg_type[1:0]];
 
   always_ff @(posedge i_clk) begin
@@ -309,6 +314,27 @@ module agr_edit
   frame_desc_t lead_desc;
   logic        lead_hdr;
   logic        lead_long;
+  // a copy for each lane mask, so the late input sees a small load
+  (* keep *)logic [LANES-1:0] lead_long_lanes;
+  logic        long_base_r;
+  logic        long_live_r;
+  logic        held_nxt;
+  logic        in_long_nxt;
+
+  // The registered part of the decision for the lane masks is made a cycle
+  // ahead from the next states of the registers it reads.
+  assign held_nxt    = i_out_sof ? hand_off : (lead_held_r || hand_off);
+  assign in_long_nxt = !i_in_sof && (in_long_r || in_long_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      long_base_r <= 1'b0;
+      long_live_r <= 1'b1;
+    end else begin
+      long_base_r <= held_nxt ? (hand_off ? in_long_r : held_long_r) : in_long_nxt;
+      long_live_r <= !held_nxt;
+    end
+  end
   action_t     lead_action;
   logic        lead_set_ok;
   logic        lead_time_ok;
@@ -320,6 +346,9 @@ module agr_edit
     lead_desc = lead_held_r ? held_desc_r : i_desc;
     lead_hdr  = !lead_lost_r && (lead_held_r ? held_hdr_r : i_hdr_valid);
     lead_long = (lead_held_r ? held_long_r : in_long_r) || (!lead_held_r && in_long_late);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lead_long_lanes[lane] = long_base_r || (long_live_r && in_long_late);
+    end
     if (INGRESS && lead_held_r) begin
       lead_action  = held_action_r;
       lead_set_ok  = held_set_ok_r;
@@ -517,6 +546,7 @@ module agr_edit
       .i_desc          (lead_desc),
       .i_open          (lead_open_r),
       .i_long          (lead_long),
+      .i_long_lanes    (lead_long_lanes),
       .i_corr_en       (corr_en),
       .i_insert_en     (insert_en),
       .i_corr_sum      (corr_sum),
@@ -694,7 +724,8 @@ module agr_edit
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_settings.latency, word_r2.ctrl, i_desc.csum_zero};
+  assign unused_inputs = ^{i_settings.latency, word_r2.ctrl, i_desc.csum_zero, i_in_ctrl[6:4],
+                          i_in_ctrl[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -729,6 +760,11 @@ module agr_edit
                    corr_lane[1:0] == 2'b10);
 
   // the decision a word ahead is the decision of this word
+  // the registered part of the lane mask decision is that of this cycle
+  a_long_ahead :
+  assert property (long_base_r == (lead_held_r ? held_long_r : in_long_r) &&
+                   long_live_r == !lead_held_r);
+
   a_long_late :
   assert property (in_long_late == in_long_now);
 

@@ -237,6 +237,7 @@ module agr_path
       .i_in_lane4       (in_lane4),
       .i_in_widx        (in_widx),
       .i_in_ctrl_lanes  (in_ctrl_lanes),
+      .i_in_ctrl        (i_word.ctrl),
       .i_out_sof        (out_sof),
       .i_out_data       (out_data),
       .i_out_widx       (out_widx),

@@ -17,6 +17,7 @@ module agr_place
     input  frame_desc_t              i_desc,
     input  logic                     i_open,
     input  logic                     i_long,
+    input  logic        [ LANES-1:0] i_long_lanes,
     input  logic                     i_corr_en,
     input  logic                     i_insert_en,
     // field values
@@ -255,13 +256,40 @@ module agr_place
   assign corr_check_en = corr_en && !csum_lead;
 
   // checksum, then flags through four bytes past correctionField
-  always_comb begin
-    if (csum_lead) begin
-      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + 1'b1) | span_mask(
-          NEXT_WORD + qpos_t'(flags_lane), NEXT_WORD + qpos_t'(flags_lane) + HDR_TO_CORR_END);
-    end else begin
-      head_mask = span_mask(qpos_t'(flags_lane), qpos_t'(flags_lane) + HDR_TO_FLAGS_END);
+  function automatic window_t head_span(logic lead, logic [2:0] lane);
+    if (lead) begin
+      return span_mask(qpos_t'(lane), qpos_t'(lane) + 1'b1) |
+          span_mask(NEXT_WORD + qpos_t'(lane), NEXT_WORD + qpos_t'(lane) + HDR_TO_CORR_END);
     end
+    return span_mask(qpos_t'(lane), qpos_t'(lane) + HDR_TO_FLAGS_END);
+  endfunction
+
+  assign head_mask = head_span(csum_lead, flags_lane);
+
+  // The line moves on by one word every cycle, so the control bits of R4..R1
+  // are those that R5..R2 hold in the next cycle. The checks are made on them
+  // a cycle ahead, with the field lanes of the descriptor, and registered.
+  window_t window_next;
+  logic    head_ok_r;
+  logic    corr_ok_r;
+  logic    origin_ok_r;
+  logic    trailer_ok_r;
+
+  assign window_next = {i_line[1].ctrl, word_r2.ctrl, i_line[3].ctrl, word_r4.ctrl};
+
+  always_ff @(posedge i_clk) begin
+    head_ok_r    <= (window_next & head_span(desc_csum_lead, field_lane(hdr_upper, PTP_FLAGS))) == '0;
+    corr_ok_r    <= (window_next & span_mask(
+        qpos_t'(field_lane(hdr_upper, PTP_CORR)),
+        qpos_t'(field_lane(hdr_upper, PTP_CORR)) + CORR_SPAN
+    )) == '0;
+    origin_ok_r  <= (window_next & span_mask(
+        qpos_t'(field_lane(hdr_upper, PTP_ORIGIN)),
+        qpos_t'(field_lane(hdr_upper, PTP_ORIGIN)) + ORIGIN_SPAN
+    )) == '0;
+    trailer_ok_r <= (window_next & span_mask(
+        qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
+    )) == '0;
   end
 
   assign at_check = i_out_data && at_check_r;
@@ -276,13 +304,9 @@ module agr_place
   // known from the word entering in this cycle, so the assumption is
   // resolved last, on the stop state, the passes and the edit masks, to keep
   // the input word off the long checks.
-  assign head_ok = ((window_ctrl & head_mask) == '0);
-  assign corr_ok = ((window_ctrl & span_mask(
-      qpos_t'(corr_lane), qpos_t'(corr_lane) + CORR_SPAN
-  )) == '0);
-  assign origin_ok = ((window_ctrl & span_mask(
-      qpos_t'(origin_lane), qpos_t'(origin_lane) + ORIGIN_SPAN
-  )) == '0);
+  assign head_ok   = head_ok_r;
+  assign corr_ok   = corr_ok_r;
+  assign origin_ok = origin_ok_r;
 
   assign head_fail = !stop_r && head_en && at_check && !head_pass_r && !head_ok;
   assign corr_fail = !stop_r && !head_fail && corr_check_en && at_corr && !corr_pass_r && !corr_ok;
@@ -292,9 +316,7 @@ module agr_place
   // leaves. A frame that ends in an earlier word never reaches that check, so
   // its terminate word fails the trailer instead.
   assign trailer_short = i_out_data && i_out_term && below_csum_r;
-  assign trailer_ok = ((window_ctrl & span_mask(
-      qpos_t'(csum_lane), qpos_t'(csum_lane) + TRAILER_SPAN
-  )) == '0);
+  assign trailer_ok = trailer_ok_r;
   assign trailer_fail = !stop_r && edit_en && class_ipv6 &&
       ((at_trailer && !trailer_ok) || trailer_short);
 
@@ -336,6 +358,7 @@ module agr_place
   logic   [  DATA_W-1:0] corr_lanes;
   logic   [  DATA_W-1:0] direct_source;
   lanes_t                direct_mask;
+  lanes_t                new_lanes;
   logic   [ORIGIN_W-1:0] origin_value;
   logic   [2*DATA_W-1:0] origin_lanes;
   logic                  place_corr;
@@ -352,7 +375,6 @@ module agr_place
   (* keep *)lanes_t      field_mask;
   (* keep *)lanes_t      edit_lanes;
   (* keep *)lanes_t      direct_lanes;
-  lanes_t                new_lanes;
   (* keep *)logic [DATA_W-1:0] new_data;
 
   assign corr_source = swap_bytes(i_corr_held);
@@ -437,8 +459,8 @@ module agr_place
 
   // the direct lanes keep their old bytes here and reach R6 behind the FCS unit
   assign edit_lanes  = field_mask & ~direct_lanes;
-  assign o_edit_mask = lead_long ? field_mask : '0;
-  assign new_lanes   = lead_long ? edit_lanes : '0;
+  assign o_edit_mask = i_long_lanes & field_mask;
+  assign new_lanes   = i_long_lanes & edit_lanes;
 
   always_comb begin
     o_edit = word_r5;
@@ -588,8 +610,23 @@ module agr_place
                    at_origin_r == (rel_now == origin_word) &&
                    at_origin_next_r == (rel_now == origin_word + 1'b1));
 
+  // the checks made a cycle ahead are those of the window in this cycle
+  a_checks_ahead :
+  assert property (i_out_data && !first_word && edit_en |->
+                   (!at_check || head_ok == ((window_ctrl & head_mask) == '0)) &&
+                   (!at_corr || corr_ok == ((window_ctrl & span_mask(
+      qpos_t'(corr_lane), qpos_t'(corr_lane) + CORR_SPAN
+  )) == '0)) && (!at_origin || origin_ok == ((window_ctrl & span_mask(
+      qpos_t'(origin_lane), qpos_t'(origin_lane) + ORIGIN_SPAN
+  )) == '0)) && (!at_trailer || trailer_ok == ((window_ctrl & span_mask(
+      qpos_t'(csum_lane), qpos_t'(csum_lane) + TRAILER_SPAN
+  )) == '0)));
+
   // the late enables, class and trailer place are those of this cycle
   // wherever a field, the trailer or the frame end is met
+  a_long_copy :
+  assert property (i_long_lanes == {LANES{i_long}});
+
   a_late_enables :
   assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next || at_origin ||
                    at_origin_next || at_trailer || at_udp_add_r || i_out_term || i_csum_write) |->
