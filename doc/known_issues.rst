@@ -50,27 +50,35 @@ figures are in the README.
    * - Item
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed after two attempts at the path. make synth reports 75,880 cells. The eight paths take 53,404,
-       the queue with its mailboxes 7,174, the four followers 5,180, agr_phc 4,002, agr_regs with the four
-       agr_rxcfg 4,449 and agr_event 1,261. The first attempt split agr_edit, accumulated the time operands,
+     - Missed after two attempts at the path. make synth reports 74,207 cells. The eight paths take 51,647,
+       the queue with its mailboxes 7,142, the four followers 5,256, agr_phc 4,039, agr_regs with the four
+       agr_rxcfg 4,450 and agr_event 1,266. The first attempt split agr_edit, accumulated the time operands,
        gave the FCS unit one data matrix and the checksum unit one shared sum (one egress path from 8,836
        to 6,921 cells in make synth-path). The second found no further saving that kept the behaviour and
-       the timing. The queue storage became a latch array (3,574 cells fewer).
+       the timing. The queue storage became a latch array (3,574 cells fewer). In agr_edit the sampled
+       settings and the descriptor moved aside became clock-gated banks, about 130 cells fewer a path.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,595 flip-flops and, apart from them, 2,048 latches of the queue
-       storage. The eight paths hold 7,286 (3,488 of them the delay lines and their fill flags), the
-       followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655, the queue 596 and its mailboxes 556.
+     - Missed. make synth reports 11,787 flip-flops and, apart from them, 2,064 latches: 2,048 of the queue
+       storage and 16 in the clock gates of the path banks. The eight paths hold 7,478 (3,488 of them the
+       delay lines and their fill flags), the followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655,
+       the queue 596 and its mailboxes 556. The clock repair of agr_edit and agr_place added about 26
+       flip-flops a path (field places, checks and enables registered a word ahead), and the banks remove
+       none.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed. The synthesis tool's layout estimate meets the clock with 42 ps to spare, on the read of
+     - Missed. The synthesis tool's layout estimate meets the clock with 2 ps to spare, on the read of
        the queue's latch array into o_prdata, which gets half a cycle. By ideal clocks before repair the
-       worst endpoint is at -209 ps, in an egress path into R6. A path built alone (make synth-path) is
-       24 ps short from the input word into R6 and 55 ps short in the checksum sum. No layout has been
-       run, so the slow and fast corners after routing are not known, and hold at the latch array is
-       not timed.
+       worst endpoint is at -101 ps, from the header pointer of a parser into its checksum offset. The
+       correctionField add of the path, at -209 ps before its repair, is off the list. The input word
+       reaches R6 at -72 ps through the start decode, the frame byte 63 decision at the edit lane masks
+       and the FCS fold, of which the fold takes about 1.4 ns. A path built alone (make synth-path) meets
+       the clock with 22 ps to spare by ideal clocks. No layout has been run, so the slow and fast corners
+       after routing are not known, and hold at the latch array and the bank clock gates is not timed.
    * - Budgets of the blocks (make synth, table in the README)
      - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000
        cells and 120 flip-flops each), agr_phc, agr_regs with agr_rxcfg and the flip-flops of agr_event
-       are over their budgets. Within one path the time operands hold 205 flip-flops on egress and 199 on
+       are over their budgets. One egress path is 6,949 cells and 944 flip-flops in make synth-path, and
+       agr_edit with agr_place 2,044 cells and 162 flip-flops of them (1,928 and 136 before the clock
+       repair and the banks). Within one path the time operands hold 205 flip-flops on egress and 199 on
        ingress, where the ingress copy of the new correctionField (64) is kept because the next frame's
        sample can overwrite the operand before a UDP correction has left R5. Within a follower the
        counter (64), the coarse synchronizer (36) and the loop and lock registers remain after its second

@@ -97,9 +97,9 @@ corner with a 2.56 ns clock.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 75,880 (missed) | at most 60,000 | synth |
-| Flip-flops | 11,595 and 2,048 latches of queue storage (missed) | at most 10,000 | synth |
-| Clock | met with 42 ps to spare by the layout estimate, -209 ps by ideal clocks before repair (tenth-of-period margin missed) | 2.56 ns | synth |
+| Cells | 74,207 (missed) | at most 60,000 | synth |
+| Flip-flops | 11,787, and 2,048 latches of queue storage and 16 of bank clock gates (missed) | at most 10,000 | synth |
+| Clock | met with 2 ps to spare by the layout estimate, -101 ps by ideal clocks before repair (tenth-of-period margin missed) | 2.56 ns | synth |
 | Line and branch coverage | 98.1% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
 | Planted faults | 38 rows: 35 caught by their test, 1 proved equal, 2 waived by reasoning | caught | mutants |
 
@@ -108,15 +108,15 @@ from one run of make synth.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 53,404 | 5,456 | 7,286 |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 7,174 | 700 | 1,152 (and 2,048 latches) |
-| agr_tfollow | 4 | 4,000 | 5,180 | 480 | 912 |
-| agr_phc | 1 | 3,000 | 4,002 | 600 | 655 |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 4,449 | 1,150 | 1,296 |
-| agr_event | 1 | 1,500 | 1,261 | 150 | 186 |
-| agr_top (watches, synchronizers) | 1 | 500 | 410 | 100 | 108 |
+| agr_path | 8 | 40,000 | 51,647 | 5,456 | 7,478 (and 16 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 7,142 | 700 | 1,152 (and 2,048 latches) |
+| agr_tfollow | 4 | 4,000 | 5,256 | 480 | 912 |
+| agr_phc | 1 | 3,000 | 4,039 | 600 | 655 |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 4,450 | 1,150 | 1,296 |
+| agr_event | 1 | 1,500 | 1,266 | 150 | 186 |
+| agr_top (watches, synchronizers) | 1 | 500 | 407 | 100 | 108 |
 | Margin | | 2,500 | | 1,364 | |
-| Total | | 60,000 | 75,880 | 10,000 | 11,595 |
+| Total | | 60,000 | 74,207 | 10,000 | 11,787 |
 
 Both area targets are missed after two attempts at the path, and doc/known_issues.rst gives the details.
 No layout has been made, so no routed figures exist.
