@@ -709,7 +709,7 @@ while the error is in bound and is loaded again when it is not. The rules for o_
    * - Receive reset, or the synchronized core reset low
      - Cleared while the reset is seen
 
-The lock of the ingress time rule of section 9.4 is o_locked.
+o_locked is the lock that the ingress time rule of section 9.4 reads.
 
 Heartbeat, hold and lock status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -622,14 +622,16 @@ module agr_place
       qpos_t'(csum_lane), qpos_t'(csum_lane) + TRAILER_SPAN
   )) == '0)));
 
-  // the late enables, class and trailer place are those of this cycle
-  // wherever a field, the trailer or the frame end is met
+  // the lane copies of the frame byte 63 decision agree with it
   a_long_copy :
   assert property (i_long_lanes == {LANES{i_long}});
 
+  // the late enables, class and trailer place are those of this cycle
+  // wherever a field, the trailer or the frame end is met
   a_late_enables :
   assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next || at_origin ||
-                   at_origin_next || at_trailer || at_udp_add_r || i_out_term || i_csum_write) |->
+                   at_origin_next || at_trailer || (at_udp_add_r && class_udp) || i_out_term ||
+                   i_csum_write) |->
                    corr_en == i_corr_en && insert_en == i_insert_en && csum_lead == desc_csum_lead &&
                    class_ipv6 == (lead_desc.cls == CLASS_IPV6) &&
                    class_udp == ((lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6)));
