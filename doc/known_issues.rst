@@ -70,13 +70,16 @@ figures are in the README.
        worst endpoint is at -101 ps, from the header pointer of a parser into its checksum offset. The
        correctionField add of the path, at -209 ps before its repair, is off the list. The input word
        reaches R6 at -72 ps through the start decode, the frame byte 63 decision at the edit lane masks
-       and the FCS fold, of which the fold takes about 1.4 ns. A path built alone (make synth-path) meets
-       the clock with 22 ps to spare by ideal clocks. No layout has been run, so the slow and fast corners
-       after routing are not known, and hold at the latch array and the bank clock gates is not timed.
+       and the FCS fold, of which the fold takes about 1.4 ns. An egress path built alone (make
+       synth-path) meets the clock with 22 ps to spare by ideal clocks. An ingress path built alone (make
+       synth-path SYNTH_PARAMS=INGRESS=1) is 12 ps short in the checksum sum and 1 ps short from the
+       input word into R6. No layout has been run, so the slow and fast corners after routing are not
+       known, and hold at the latch array and the bank clock gates is not timed.
    * - Budgets of the blocks (make synth, table in the README)
      - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000
        cells and 120 flip-flops each), agr_phc, agr_regs with agr_rxcfg and the flip-flops of agr_event
-       are over their budgets. One egress path is 6,949 cells and 944 flip-flops in make synth-path, and
+       are over their budgets. One egress path is 6,949 cells and 944 flip-flops in make synth-path (an
+       ingress path 6,836 and 935 in make synth-path SYNTH_PARAMS=INGRESS=1), and
        agr_edit with agr_place 2,044 cells and 162 flip-flops of them (1,928 and 136 before the clock
        repair and the banks). Within one path the time operands hold 205 flip-flops on egress and 199 on
        ingress, where the ingress copy of the new correctionField (64) is kept because the next frame's
