@@ -196,6 +196,10 @@ Positions inside the path are counted in line offsets. The line offset of a fram
 plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the data word,
 where data word 0 is the word after the start word. Position counters saturate at line offset 2047.
 
+The longest accepted frame is 16,383 bytes from frame byte 0 through the FCS. The FCS is found from the
+terminate, so it is updated at every accepted length, and a UDP/IPv6 trailer with a byte beyond line offset
+2047 is handled as absent (section 8.2).
+
 Latency
 -------
 
@@ -282,6 +286,9 @@ or writes are listed below. Every field is big-endian on the wire.
    * - IPv6 trailer
      - Last two bytes of the UDP payload
      - Updated on UDP/IPv6
+
+The queue tag carries the data bits of domainNumber and sequenceId as they enter the path, whatever their
+control bits.
 
 Actions
 =======
@@ -371,6 +378,10 @@ leaves. In detail:
   character, whatever its action. The new frame is handled normally.
 * A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as errored if
   it is a candidate with a non-zero action. Fields written before the new start stay.
+
+A control character in a byte that no edit writes or reads and that the rules above do not name cuts nothing
+and does not change how the frame is counted. domainNumber and sequenceId are such bytes. flagField is written
+by insert and read by the UDP/IPv4 checksum edit, so the rules above apply to it.
 
 Counting
 --------
@@ -526,7 +537,9 @@ Ingress operand
 
 F is the value of the port's follower counter (section 9.5) in the sample cycle s, L the port's ingress
 latency and H the ingress hint of that start. The ingress correction operand is F − L − H modulo 2^64. The
-ingress time is valid for the frame when the follower is locked in cycle s (section 7.3).
+ingress time is valid for the frame only when the follower is locked in cycle s and in every receive cycle
+from s+1 through s+6. A frame whose lock ends within those six cycles is handled as one whose time is invalid
+(sections 7.2 and 7.3).
 
 The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clock edge at which the start word is
 captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
@@ -698,7 +711,7 @@ while the error is in bound and is loaded again when it is not. The rules for o_
    * - Receive reset, or the synchronized core reset low
      - Cleared while the reset is seen
 
-The ingress time of the port is valid exactly while o_locked is high.
+o_locked is the lock that the ingress time rule of section 9.4 reads.
 
 Heartbeat, hold and lock status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -783,8 +796,9 @@ The behaviour of a follower and its watch in the cases below is part of the desi
        snapshot when its clock resumes, but a stop of 4 µs or more also raises the hold, which sends the
        follower back to WAIT before it can lock, and a shorter stop fails the age check
 
-In the windows above, a frame whose start falls in those receive cycles gets a wrong ingress time while the
-time is reported valid.
+In the windows above the follower reports lock with a wrong time for at most four receive cycles. Lock then
+falls within six cycles of the sample of a frame whose start falls in those cycles, so the path handles that
+frame as one whose ingress time is invalid (section 9.4).
 
 Acquisition and accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~~

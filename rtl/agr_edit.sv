@@ -16,6 +16,7 @@ module agr_edit
     input  logic                        i_in_lane4,
     input  widx_t                       i_in_widx,
     input  logic           [ LANES-1:0] i_in_ctrl_lanes,
+    input  logic           [ LANES-1:0] i_in_ctrl,
     // R5 tracker
     input  logic                        i_out_sof,
     input  logic                        i_out_data,
@@ -130,9 +131,18 @@ module agr_edit
   asym_t                     asym_r;
   logic                      set_ok_r;
   logic                      time_ok_r;
+  logic                      time_window;
+  logic                      time_lost;
 
   assign sample   = INGRESS ? i_in_sof : r6_sof_r;
   assign o_sample = sample;
+
+  // An ingress time is valid only when the follower stays locked from the
+  // sample through the sixth cycle after it, because a follower whose clock
+  // resumed or whose core reset was asserted reports lock a few cycles too
+  // long. The newest start is that young exactly while a start is in R1..R6.
+  assign time_window = INGRESS && (pending || i_out_sof || r6_sof_r);
+  assign time_lost   = time_window && !i_time_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,16 +154,27 @@ module agr_edit
       if (sample) begin
         set_ok_r  <= i_settings_valid;
         time_ok_r <= i_time_valid;
+      end else if (time_lost) begin
+        time_ok_r <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (sample) begin
-      actions_r <= i_settings.actions;
-      asym_r    <= i_settings.asym;
-    end
-  end
+  localparam int SAMPLE_W = $bits(action_t) * EVENT_TYPES + ASYM_W;
+
+  logic [SAMPLE_W-1:0] sample_q;
+
+  agr_bank #(
+      .WIDTH(SAMPLE_W)
+  ) u_sample_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (sample),
+      .i_d    ({i_settings.actions, i_settings.asym}),
+      .o_q    (sample_q)
+  );
+
+  assign {actions_r, asym_r} = sample_q;
 
   // ==========================================================================
   // Entering frame
@@ -161,6 +182,9 @@ module agr_edit
   logic    [2:0] long_lane;
   widx_t         long_widx;
   logic          in_long_now;
+  logic          armed_lane0_r;
+  logic          armed_lane4_r;
+  (* keep *)logic in_long_late;
   logic          in_long_r;
   action_t       in_action;
 
@@ -168,6 +192,18 @@ module agr_edit
   assign long_lane   = i_in_lane4 ? 3'd3 : 3'd7;
   assign long_widx   = i_in_lane4 ? widx_t'(8) : widx_t'(7);
   assign in_long_now = i_in_data && (i_in_widx == long_widx) && !i_in_ctrl_lanes[long_lane];
+
+  // The same decision with the word index and the start lane taken a word
+  // ahead, so the entering word passes two gates before the edit masks. The
+  // lane of the start holds, since a new start is no data word, and every
+  // lane of that word belongs to the frame.
+  always_ff @(posedge i_clk) begin
+    armed_lane0_r <= i_in_data && !i_in_lane4 && (i_in_widx == widx_t'(6));
+    armed_lane4_r <= i_in_data && i_in_lane4 && (i_in_widx == widx_t'(7));
+  end
+
+  assign in_long_late = i_in_data &&
+      ((armed_lane0_r && !i_in_ctrl[7]) || (armed_lane4_r && !i_in_ctrl[3]));
   assign in_action   = actions_r[i_desc.msg_type[1:0]];
 
   always_ff @(posedge i_clk) begin
@@ -202,13 +238,66 @@ module agr_edit
     end
   end
 
+  // Only messageType bits 1:0 are read, and ptp_off bits 1:0 always read
+  // 2'b10, so neither constant part is kept.
+  localparam int HELD_W = $bits(frame_desc_t) - 4 + $bits(action_t) + 2;
+  localparam logic [1:0] PTP_OFF_LOW = 2'b10;
+
+  logic        [HELD_W-1:0] held_q;
+  frame_desc_t              held_bits;
+
+  agr_bank #(
+      .WIDTH(HELD_W)
+  ) u_held_bank (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (hand_off),
+      .i_d    ({
+        i_desc.cls,
+        i_desc.msg_type[1:0],
+        i_desc.domain,
+        i_desc.two_step,
+        i_desc.seq_id,
+        i_desc.ptp_off[7:2],
+        i_desc.csum_off,
+        i_desc.csum_zero,
+        i_desc.trailer,
+        i_desc.malformed,
+        in_long_r,
+        in_action,
+        set_ok_r
+      }),
+      .o_q    (held_q)
+  );
+
+  always_comb begin
+    held_bits = '0;
+    {
+      held_bits.cls,
+      held_bits.msg_type[1:0],
+      held_bits.domain,
+      held_bits.two_step,
+      held_bits.seq_id,
+      held_bits.ptp_off[7:2],
+      held_bits.csum_off,
+      held_bits.csum_zero,
+      held_bits.trailer,
+      held_bits.malformed,
+      held_long_r,
+      held_action_r,
+      held_set_ok_r
+    } = held_q;
+    held_bits.ptp_off[1:0]  = PTP_OFF_LOW;
+    held_desc_r = held_bits;
+  end
+
+  // The frame moved aside may still be in its time window, with its start
+  // in R5 or R6.
   always_ff @(posedge i_clk) begin
     if (hand_off) begin
-      held_desc_r    <= i_desc;
-      held_long_r    <= in_long_r;
-      held_action_r  <= in_action;
-      held_set_ok_r  <= set_ok_r;
-      held_time_ok_r <= time_ok_r;
+      held_time_ok_r <= time_ok_r && !(INGRESS && !i_time_valid && (i_out_sof || r6_sof_r));
+    end else if (INGRESS && r6_sof_r && !i_time_valid) begin
+      held_time_ok_r <= 1'b0;
     end
   end
 
@@ -225,6 +314,27 @@ module agr_edit
   frame_desc_t lead_desc;
   logic        lead_hdr;
   logic        lead_long;
+  // a copy for each lane mask, so the late input sees a small load
+  (* keep *)logic [LANES-1:0] lead_long_lanes;
+  logic        long_base_r;
+  logic        long_live_r;
+  logic        held_nxt;
+  logic        in_long_nxt;
+
+  // The registered part of the decision for the lane masks is made a cycle
+  // ahead from the next states of the registers it reads.
+  assign held_nxt    = i_out_sof ? hand_off : (lead_held_r || hand_off);
+  assign in_long_nxt = !i_in_sof && (in_long_r || in_long_now);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      long_base_r <= 1'b0;
+      long_live_r <= 1'b1;
+    end else begin
+      long_base_r <= held_nxt ? (hand_off ? in_long_r : held_long_r) : in_long_nxt;
+      long_live_r <= !held_nxt;
+    end
+  end
   action_t     lead_action;
   logic        lead_set_ok;
   logic        lead_time_ok;
@@ -235,7 +345,10 @@ module agr_edit
   always_comb begin
     lead_desc = lead_held_r ? held_desc_r : i_desc;
     lead_hdr  = !lead_lost_r && (lead_held_r ? held_hdr_r : i_hdr_valid);
-    lead_long = lead_held_r ? held_long_r : (in_long_r || in_long_now);
+    lead_long = (lead_held_r ? held_long_r : in_long_r) || (!lead_held_r && in_long_late);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lead_long_lanes[lane] = long_base_r || (long_live_r && in_long_late);
+    end
     if (INGRESS && lead_held_r) begin
       lead_action  = held_action_r;
       lead_set_ok  = held_set_ok_r;
@@ -290,8 +403,8 @@ module agr_edit
   // carry-save levels and one add. The +1 of each negated term rides in a
   // free carry bit. The egress hint is registered a cycle after the sample
   // and joins here, so the tightest add, at e+2, needs no operand add first.
-  logic  [DATA_W-1:0] window_low;
-  logic  [DATA_W-1:0] window_high;
+  logic  [2*DATA_W-1:0] window_l2;
+  logic  [2*DATA_W-1:0] window_udp;
   logic  [DATA_W-1:0] old_lanes;
   corr_t              old_corr;
   corr_t              term_time;
@@ -306,41 +419,50 @@ module agr_edit
 
   // The action and field place are taken a cycle late, since they settle at
   // the end of the frame decode. They hold for the frame by the first add.
-  logic               add_time_r;
+  // The selects are one-hot, so each operand bit passes one gate to the
+  // carry-save levels.
+  localparam int WIN_L2_LOW = 0;
+  localparam int WIN_L2_HIGH = 1;
+  localparam int WIN_UDP_LOW = 2;
+  localparam int WIN_UDP_HIGH = 3;
+  localparam int WINDOWS = 4;
+
+  logic               add_plus_r;
   logic               add_sub_r;
   logic               add_asym_r;
-  logic               add_udp_r;
-  logic               add_upper_r;
+  logic [WINDOWS-1:0] add_window_r;
 
   always_ff @(posedge i_clk) begin
-    add_time_r  <= op_time;
-    add_sub_r   <= op_sub;
-    add_asym_r  <= lead_action.asym;
-    add_udp_r   <= class_udp;
-    add_upper_r <= corr_lane[2];
-  end
-
-  always_comb begin
-    if (add_udp_r) begin
-      window_low  = word_r2.data;
-      window_high = i_line[1].data;
-    end else begin
-      window_low  = word_r5.data;
-      window_high = word_r4.data;
-    end
+    add_plus_r                 <= lead_op == OP_ADD;
+    add_sub_r                  <= op_sub;
+    add_asym_r                 <= lead_action.asym;
+    add_window_r[WIN_L2_LOW]   <= !class_udp && !corr_lane[2];
+    add_window_r[WIN_L2_HIGH]  <= !class_udp && corr_lane[2];
+    add_window_r[WIN_UDP_LOW]  <= class_udp && !corr_lane[2];
+    add_window_r[WIN_UDP_HIGH] <= class_udp && corr_lane[2];
   end
 
   // correctionField starts in lane 2 or 6, as its header does
-  assign old_lanes = add_upper_r ? DATA_W'({window_high, window_low} >> (BYTE_W * 6)) :
-      DATA_W'({window_high, window_low} >> (BYTE_W * 2));
+  always_comb begin
+    window_l2  = {word_r4.data, word_r5.data};
+    window_udp = {i_line[1].data, word_r2.data};
+    old_lanes  = (DATA_W'(window_l2 >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_L2_LOW]}}) |
+        (DATA_W'(window_l2 >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_L2_HIGH]}}) |
+        (DATA_W'(window_udp >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_UDP_LOW]}}) |
+        (DATA_W'(window_udp >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_UDP_HIGH]}});
+  end
+
   assign old_corr = swap_bytes(old_lanes);
 
   assign asym_neg = !INGRESS && add_asym_r;
 
   always_comb begin
-    term_time = add_time_r ? (add_sub_r ? ~i_operand : i_operand) : '0;
+    term_time = (i_operand & {CORR_W{add_plus_r}}) | (~i_operand & {CORR_W{add_sub_r}});
     term_hint = '0;
-    if (!INGRESS && add_time_r) term_hint = add_sub_r ? ~CORR_W'(i_hint) : CORR_W'(i_hint);
+    if (!INGRESS) begin
+      term_hint = (CORR_W'(i_hint) & {CORR_W{add_plus_r}}) |
+          (~CORR_W'(i_hint) & {CORR_W{add_sub_r}});
+    end
     term_asym = '0;
     if (add_asym_r) begin
       term_asym = {{(CORR_W - ASYM_W) {asym_r[ASYM_W-1]}}, asym_r};
@@ -362,26 +484,52 @@ module agr_edit
     };
   end
 
-  // The add is split in halves, and the high half is added for both carries
-  // in, so the L2 sum reaches R6 behind a 32-bit add. The halves are kept
-  // apart, because merged they would form one 64-bit carry chain again.
-  localparam int HALF_W = CORR_W / 2;
+  // The add is built from 8-bit blocks. Each upper block is added for both
+  // carries in, and the block carries run through one AND-OR a block and
+  // pick the results, so no carry ripples through more than one block. The
+  // blocks are kept apart, because merged they would form one 64-bit carry
+  // chain again.
+  localparam int BLOCK_W = 8;
+  localparam int BLOCKS = CORR_W / BLOCK_W;
 
-  (* keep *)logic [  HALF_W:0] sum_low;
-  (* keep *)logic [HALF_W-1:0] sum_high;
-  (* keep *)logic [HALF_W-1:0] sum_high_carry;
+  logic [BLOCKS:0] block_carry;
 
-  assign sum_low = {1'b0, sum_2[HALF_W-1:0]} + {1'b0, carry_2[HALF_W-1:0]} +
-      (HALF_W + 1)'(add_sub_r && !INGRESS);
-  assign sum_high = sum_2[CORR_W-1:HALF_W] + carry_2[CORR_W-1:HALF_W];
-  assign sum_high_carry = sum_2[CORR_W-1:HALF_W] + carry_2[CORR_W-1:HALF_W] + 1'b1;
-  assign corr_sum = {sum_low[HALF_W] ? sum_high_carry : sum_high, sum_low[HALF_W-1:0]};
+  assign block_carry[0] = add_sub_r && !INGRESS;
+
+  for (genvar block = 0; block < BLOCKS; block++) begin : g_block
+    (* keep *)logic [BLOCK_W:0] plain;
+    logic [BLOCK_W-1:0] part_sum;
+    logic [BLOCK_W-1:0] part_carry;
+
+    assign part_sum   = sum_2[BLOCK_W*block+:BLOCK_W];
+    assign part_carry = carry_2[BLOCK_W*block+:BLOCK_W];
+
+    if (block == 0) begin : g_first
+      assign plain = {1'b0, part_sum} + {1'b0, part_carry} + (BLOCK_W + 1)'(block_carry[0]);
+      assign block_carry[1] = plain[BLOCK_W];
+      assign corr_sum[BLOCK_W-1:0] = plain[BLOCK_W-1:0];
+    end else begin : g_upper
+      (* keep *)logic [BLOCK_W:0] carried;
+
+      assign plain = {1'b0, part_sum} + {1'b0, part_carry};
+      assign carried = {1'b0, part_sum} + {1'b0, part_carry} + 1'b1;
+      assign block_carry[block+1] = plain[BLOCK_W] || (carried[BLOCK_W] && block_carry[block]);
+      assign corr_sum[BLOCK_W*block+:BLOCK_W] = block_carry[block] ? carried[BLOCK_W-1:0] :
+          plain[BLOCK_W-1:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_carry;
+  assign unused_carry = block_carry[BLOCKS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
 
   // ==========================================================================
   // Field checks and placement
   // ==========================================================================
   logic stopped;
+  logic csum_cancel;
   logic wrote_now;
   logic corr_done_now;
   logic insert_done_now;
@@ -398,6 +546,7 @@ module agr_edit
       .i_desc          (lead_desc),
       .i_open          (lead_open_r),
       .i_long          (lead_long),
+      .i_long_lanes    (lead_long_lanes),
       .i_corr_en       (corr_en),
       .i_insert_en     (insert_en),
       .i_corr_sum      (corr_sum),
@@ -411,6 +560,7 @@ module agr_edit
       .o_direct_mask   (o_direct_mask),
       .o_corr_load     (o_corr_load),
       .o_stopped       (stopped),
+      .o_cancel        (csum_cancel),
       .o_wrote         (wrote_now),
       .o_corr_done     (corr_done_now),
       .o_insert_done   (insert_done_now),
@@ -542,7 +692,9 @@ module agr_edit
   assign o_corr_en   = corr_en;
   assign o_flags_clr = insert_en && lead_desc.two_step;
   assign o_origin_en = insert_en;
-  assign o_cancel    = stopped;
+  // Without frame byte 63 no field is placed, so the checksum unit is
+  // cancelled on the checks alone.
+  assign o_cancel    = csum_cancel;
 
   // ==========================================================================
   // Timestamp hand-off
@@ -572,7 +724,8 @@ module agr_edit
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_settings.latency, word_r2.ctrl, i_desc.csum_zero};
+  assign unused_inputs = ^{i_settings.latency, word_r2.ctrl, i_desc.csum_zero, i_in_ctrl[6:4],
+                          i_in_ctrl[2:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -599,9 +752,21 @@ module agr_edit
 
   // the late action and field place match the current ones at the add
   a_add_settled :
-  assert property (o_corr_load |-> add_time_r == op_time && add_sub_r == op_sub &&
-                   add_asym_r == lead_action.asym && add_udp_r == class_udp &&
-                   add_upper_r == corr_lane[2] && corr_lane[1:0] == 2'b10);
+  assert property (o_corr_load |-> add_plus_r == (lead_op == OP_ADD) && add_sub_r == op_sub &&
+                   add_asym_r == lead_action.asym && $onehot(add_window_r) &&
+                   add_window_r[WIN_UDP_LOW] == (class_udp && !corr_lane[2]) &&
+                   add_window_r[WIN_UDP_HIGH] == (class_udp && corr_lane[2]) &&
+                   add_window_r[WIN_L2_HIGH] == (!class_udp && corr_lane[2]) &&
+                   corr_lane[1:0] == 2'b10);
+
+  // the decision a word ahead is the decision of this word
+  // the registered part of the lane mask decision is that of this cycle
+  a_long_ahead :
+  assert property (long_base_r == (lead_held_r ? held_long_r : in_long_r) &&
+                   long_live_r == !lead_held_r);
+
+  a_long_late :
+  assert property (in_long_late == in_long_now);
 
   // a lost frame is never edited
   a_lost_unedited :

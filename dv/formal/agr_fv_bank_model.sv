@@ -1,11 +1,8 @@
 // ============================================================================
 // agr_fv_bank_model.sv: flip-flop model of the gated bank for proofs
 // ============================================================================
-// The shipped agr_bank clocks its flip-flops through a latch-based gate, which
-// the single-clock proofs cannot read. This model loads at the rising edge of
-// the ungated clock when the enable is high, and takes the reset value under
-// reset when the bank has one, which is what the gated bank does whenever its
-// enable and data change only after a rising edge.
+// The proofs read this in place of rtl/agr_bank.sv, whose latch clock gate
+// needs a multi-clock model. bank.sby proves the two equal.
 module agr_bank #(
     parameter int               WIDTH       = 1,
     parameter bit               RESET       = 1'b0,

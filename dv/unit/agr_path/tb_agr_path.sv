@@ -20,6 +20,8 @@ module tb_agr_path;
   localparam longint unsigned TOD_STEP = {30'd0, 2'd2, 32'h8F5C_28F6};
   localparam longint unsigned NS_PER_SEC = 64'd1_000_000_000;
   localparam int OUT_DELAY = 6;
+  localparam int LINE_LAST = 2047;
+  localparam int LONGEST_FRAME = 16383;
 
   typedef byte unsigned bytes_t[$];
   typedef bit ctrl_t[$];
@@ -130,6 +132,7 @@ module tb_agr_path;
     int               gap;
     bit               no_term;
     hint_t            hint;
+    int               lock_drop;
   } frame_t;
 
   function automatic frame_t frame_default();
@@ -157,6 +160,7 @@ module tb_agr_path;
     frame.gap        = 12;
     frame.no_term    = 1'b0;
     frame.hint       = hint_t'(rnd_range(1000, 3_000_000));
+    frame.lock_drop  = -1;
     return frame;
   endfunction
 
@@ -199,6 +203,10 @@ module tb_agr_path;
     int                            count_unterminated;
     int                            count_trailer;
     int                            count_trailer_cut;
+    int                            count_trailer_high;
+    int                            count_tag_ctrl;
+    int                            count_lock_drop;
+    int                            count_trailer_beyond;
 
     logic             [ LANES-1:0] lane_ctrl;
     logic             [DATA_W-1:0] lane_data;
@@ -225,6 +233,10 @@ module tb_agr_path;
       count_unterminated = 0;
       count_trailer      = 0;
       count_trailer_cut  = 0;
+      count_trailer_high   = 0;
+      count_tag_ctrl       = 0;
+      count_lock_drop      = 0;
+      count_trailer_beyond = 0;
       count_queued       = 0;
       lane               = 0;
     endfunction
@@ -486,9 +498,14 @@ module tb_agr_path;
       if (ingress && op == OP_INSERT) op = OP_PASS;
       op_time = (op == OP_SUB) || (op == OP_ADD);
       nonzero = (action != '0);
-      refused = !settings_valid || malformed || ((op_time || action.enqueue) && !time_valid);
+      // the time is valid only if the lock holds from the sample through s+6
+      refused = !settings_valid || malformed || ((op_time || action.enqueue) && (!time_valid ||
+          (frame.lock_drop >= 1 && frame.lock_drop <= 6)));
+      // a trailer byte past the saturating line offset counts as no trailer
       class_ok  = (frame.kind == KIND_L2) || (frame.kind == KIND_IPV4) ||
-          (frame.kind == KIND_IPV6 && frame.udp_extra >= 2);
+          (frame.kind == KIND_IPV6 && frame.udp_extra >= 2 &&
+           udp + 6 + frame.msg_len + frame.udp_extra + (frame.lane4 ? 4 : 0) + 1 <= LINE_LAST);
+      if (frame.kind == KIND_IPV6 && frame.udp_extra >= 2 && !class_ok) count_trailer_beyond++;
       corr_en = cand && !lost && class_ok && (op_time || action.asym) && !refused;
       insert_en = cand && !lost && class_ok && !ingress && (op == OP_INSERT) && !refused;
       long_frame = (length >= MIN_EDIT_FRAME) && !is_ctrl[MIN_EDIT_FRAME-1];
@@ -592,6 +609,7 @@ module tb_agr_path;
           new_bytes[trailer] = value[15:8];
           new_bytes[trailer+1] = value[7:0];
           count_trailer++;
+          if (trailer + (frame.lane4 ? 4 : 0) >= 2040) count_trailer_high++;
         end
       end
 
@@ -659,8 +677,10 @@ module tb_agr_path;
       if (origin_nonzero) exp_origin_nonzero++;
 
       // Queue entries go with the counter event of an edited or skipped
-      // frame whose action has QUEUE. The tag of a frame that ends ahead of
-      // sequenceId is not specified.
+      // frame whose action has QUEUE. The tag carries the data bits of
+      // domainNumber and sequenceId as they enter, whatever their control
+      // bits. The tag of a frame that ends ahead of sequenceId is not
+      // specified.
       if (event_exp != '0) begin
         exp_event_ts.push_back((event_exp.edited || event_exp.skipped) && action.enqueue);
       end
@@ -671,7 +691,11 @@ module tb_agr_path;
         exp_ts_corr.push_back(operand);
         exp_ts_epoch.push_back(epoch_at(sample));
         exp_ts_no_domain.push_back(length <= ptp + PTP_DOMAIN);
-        exp_ts_domain.push_back(frame.domain);
+        exp_ts_domain.push_back((length > ptp + PTP_DOMAIN) ? old_bytes[ptp+PTP_DOMAIN] : 8'h00);
+        if (frame.error_at == ptp + PTP_DOMAIN || frame.error_at == ptp + PTP_SEQ_ID ||
+            frame.error_at == ptp + PTP_SEQ_ID + 1) begin
+          count_tag_ctrl++;
+        end
         exp_ts_type.push_back(frame.msg_type);
         count_queued++;
       end
@@ -690,6 +714,10 @@ module tb_agr_path;
       if (!frame.no_term) begin
         put(1'b1, CH_TERM, 1'b1, CH_TERM);
         repeat (frame.gap) idle_byte();
+      end
+      if (frame.lock_drop >= 0) begin
+        for (int index = 0; index < 4; index++) tvalid_words[start+frame.lock_drop+index] = 1'b0;
+        count_lock_drop += (frame.lock_drop <= 6) ? 1 : 0;
       end
       frames++;
     endfunction
@@ -893,6 +921,73 @@ module tb_agr_path;
     end
   endtask
 
+  // UDP/IPv6 frames of 2,040 to 2,060 bytes and of the longest accepted
+  // length, with the trailer in their last words, then an L2 frame of the
+  // longest length. The trailer lies around the saturating line offset, so
+  // it is written up to 2046 and counts as absent beyond.
+  task automatic send_long_frames(path_stream stream, int msg_type);
+    frame_t frame;
+    for (int upper = 0; upper < 2; upper++) begin
+      for (int length = 2040; length <= 2060; length++) begin
+        frame           = frame_default();
+        frame.kind      = KIND_IPV6;
+        frame.msg_type  = msg_type;
+        frame.lane4     = upper[0];
+        frame.two_step  = length[0];
+        frame.udp_extra = length - 110;
+        stream.send(frame);
+      end
+      frame           = frame_default();
+      frame.kind      = KIND_IPV6;
+      frame.msg_type  = msg_type;
+      frame.lane4     = upper[0];
+      frame.udp_extra = LONGEST_FRAME - 110;
+      stream.send(frame);
+      frame          = frame_default();
+      frame.msg_type = msg_type;
+      frame.lane4    = upper[0];
+      frame.min_len  = LONGEST_FRAME;
+      stream.send(frame);
+    end
+  endtask
+
+  // A control character on domainNumber or sequenceId of a queued frame
+  // with a correction action, on L2 in both lanes and on UDP/IPv4. The frame
+  // is edited and its tag carries the data bits of the line.
+  task automatic send_tag_errors(path_stream stream);
+    frame_t frame;
+    int     offsets[3] = '{PTP_DOMAIN, PTP_SEQ_ID, PTP_SEQ_ID + 1};
+    for (int index = 0; index < 6; index++) begin
+      frame          = frame_default();
+      frame.lane4    = index[0];
+      frame.error_at = 14 + offsets[index/2];
+      frame.error_char = index[1] ? CH_IDLE : CH_ERROR;
+      stream.send(frame);
+    end
+    frame          = frame_default();
+    frame.kind     = KIND_IPV4;
+    frame.error_at = 42 + PTP_DOMAIN;
+    stream.send(frame);
+  endtask
+
+  // The follower loses lock 1 to 7 cycles after the sample cycle, for four
+  // cycles. Up to the sixth cycle the frame's time is invalid, and a lock
+  // lost in the seventh cycle leaves it valid.
+  task automatic send_lock_drops(path_stream stream);
+    frame_t frame;
+    for (int drop = 1; drop <= 7; drop++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        frame           = frame_default();
+        frame.kind      = kind[0] ? KIND_IPV4 : KIND_L2;
+        frame.lane4     = drop[0];
+        frame.msg_type  = kind[0] ? 2 : 0;
+        frame.gap       = 40;
+        frame.lock_drop = drop;
+        stream.send(frame);
+      end
+    end
+  endtask
+
   task automatic build_streams();
     frame_t frame;
     frame_t next;
@@ -960,6 +1055,9 @@ module tb_agr_path;
     frame.msg_type = 1;
     frame.lane4    = 1'b1;
     tx.send(frame);
+
+    // control characters on the tag bytes, which cut nothing
+    send_tag_errors(tx);
 
     // error character inside correctionField, both lanes
     for (int upper = 0; upper < 2; upper++) begin
@@ -1189,6 +1287,10 @@ module tb_agr_path;
       end
     end
 
+    // long frames, after the rollover, which needs the early time of day
+    tx.idle_words(4);
+    send_long_frames(tx, 0);
+
     // random mixture
     tx.idle_words(10);
     tx.settings = make_settings(act(1, OP_ADD, 0), act(1, OP_INSERT, 1), act(0, OP_SUB, 1),
@@ -1221,6 +1323,12 @@ module tb_agr_path;
       frame.kind     = index[0] ? KIND_IPV4 : KIND_L2;
       rx.send(frame);
     end
+
+    // control characters on the tag bytes, which cut nothing
+    send_tag_errors(rx);
+
+    // lock lost within and just after the time window of the sample
+    send_lock_drops(rx);
 
     // Close frames of 64 bytes with two tags, 80 bytes from start to start,
     // so the last correction word meets the next sample.
@@ -1331,6 +1439,7 @@ module tb_agr_path;
     // IPv6 trailers, and trailers past the frame end with a frame right after
     send_trailers(rx, 0);
     send_spills(rx);
+    send_long_frames(rx, 0);
 
     // every candidate takes the error character while settings are invalid
     rx.idle_words(10);
@@ -1599,6 +1708,13 @@ module tb_agr_path;
     expect_least("egress trailer cut", tx.count_trailer_cut, 10);
     expect_least("ingress trailer", rx.count_trailer, 4);
     expect_least("ingress trailer cut", rx.count_trailer_cut, 10);
+    expect_least("egress trailer at line offsets 2040 to 2046", tx.count_trailer_high, 14);
+    expect_least("ingress trailer at line offsets 2040 to 2046", rx.count_trailer_high, 14);
+    expect_least("egress trailer beyond line offset 2047", tx.count_trailer_beyond, 22);
+    expect_least("ingress trailer beyond line offset 2047", rx.count_trailer_beyond, 22);
+    expect_least("egress control character on a tag byte", tx.count_tag_ctrl, 7);
+    expect_least("ingress control character on a tag byte", rx.count_tag_ctrl, 7);
+    expect_least("ingress lock lost 1 to 6 cycles after the sample", rx.count_lock_drop, 12);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
     expect_least("egress queue entries", tx.count_queued, 10);
