@@ -6,8 +6,6 @@ rtl/agr_gmii.sv
 rtl/agr_parse.sv
 rtl/agr_csum.sv
 rtl/agr_fcs.sv
-rtl/agr_clock_gate.sv
-rtl/agr_bank.sv
 rtl/agr_tscalc.sv
 rtl/agr_place.sv
 rtl/agr_edit.sv
