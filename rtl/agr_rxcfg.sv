@@ -156,7 +156,10 @@ module agr_rxcfg
     end
   end
 
-  assign valid = valid_r & ~invalid_sync;
+  // The synchronized core reset also masks valid, so a late first stage of
+  // its synchronizer cannot leave a stale copy valid for the cycle before
+  // valid_r clears.
+  assign valid = valid_r & ~invalid_sync & core_rst_n_sync;
 
   // The follower runs on the reset values whenever the copy is not valid,
   // so a dropped or stale copy never reaches it.
