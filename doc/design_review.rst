@@ -353,13 +353,13 @@ change lands, and the rows that stay open are in the known-issues list.
      - Serious
      - The sweep is the ordinary read, add and write-back with the read word forced to zero, so pending
        counts collect from the first cycle after reset, and a row the sweep has not reached reads as zero.
-     - planned
+     - tb_agr_regs and tb_agr_regs_p8 (a three-cycle core reset under events, with exact counts)
    * - 2
      - A counter or ID read in the first cycle after core reset would wait up to 12 cycles (24 at eight
        ports) for the sweep, although the specification gives zero wait states.
      - Minor
      - Removed by the fix of row 1.
-     - planned
+     - tb_agr_regs (a counter read completing in the first cycle after reset), top-level reset_core
    * - 3
      - One pointer over all kinds visits a counter word once every 3 × NUM_PORTS cycles, and twice as
        rarely under back-to-back reads, so a read NUM_PORTS + 1 cycles after an event misses it, and a
@@ -367,27 +367,29 @@ change lands, and the rows that stay open are in the known-issues list.
      - Serious
      - Pending counts are sized for the longest visit interval at the specification's event spacing, and
        the read latency rule of the specification follows the array's visit interval.
-     - planned
+     - tb_agr_regs and tb_agr_regs_p8 (events at minimum spacing against back-to-back reads, both latency
+       bounds). No top-level test reads counters within the bounds.
    * - 4
      - A TF_GAIN write lands while a commit to that port is in flight, so the receive side can capture old,
        new or mixed settings bits without a synchronizer.
      - Serious
      - Follower settings may not change under an in-flight commit: they are refused while BUSY or copied
-       at GO, and the specification says which values a commit carries.
-     - planned
+       at GO, and the specification says which values a commit carries. They are refused with PSLVERR.
+     - tb_agr_regs (follower writes in the locked-shadow test), top-level time_follower_settings
    * - 5
      - A commit dropped by time-out still loads the follower when the stopped receive clock resumes and
        captures held data that was never committed to that port.
      - Serious
      - The follower's copy loads only under the condition that makes the port's ingress settings valid.
-     - planned
+       The follower runs on the reset values whenever the port's settings are not valid.
+     - tb_agr_regs (every valid ingress set and follower set must be a committed one)
    * - 6
      - After a core reset the follower registers read their reset values while the followers keep the
        last committed ones, so the lock time no longer follows the register map.
      - Minor
      - The synchronized core reset also returns the follower settings to their reset values, and the
        specification says which values are in use after every reset and after a dropped commit.
-     - planned
+     - tb_agr_regs, tb_agr_tfollow
    * - 7
      - Registers with a reset value in the register map, or settings that core reset clears, are placed in
        data banks without reset. An egress Sync after core reset is then still edited by the old action,
@@ -397,7 +399,8 @@ change lands, and the rows that stay open are in the known-issues list.
      - Every field with a reset value and every setting that core reset clears uses a bank with reset or a
        reset flip-flop. Only registers that no read and no frame reaches before a qualified load are data
        banks.
-     - planned
+     - tb_agr_regs and tb_agr_phc (every register read after reset from a random start state), top-level
+       apb_basic and reset_core
    * - 8
      - The plan cuts byte placement to even offsets. That holds for correctionField and originTimestamp
        only, while an IPv6 trailer sits at an odd offset whenever the UDP length is odd and the FCS and
@@ -405,7 +408,8 @@ change lands, and the rows that stay open are in the known-issues list.
      - Serious
      - The cut is limited to the correctionField and originTimestamp placement. The trailer, the FCS and
        the error character keep all eight alignments.
-     - planned
+     - top-level egress_udp6_add, udp6_trailer_chars and the cover point udp6.DIR.odd_trailer of make
+       coverage
    * - 9
      - A C++ harness that changes inputs and raises the clock in one evaluation makes a reset bank load a
        cycle late in Verilator, because the gate's latch is in the clock path. With an evaluation between
@@ -413,7 +417,7 @@ change lands, and the rows that stay open are in the known-issues list.
      - Minor
      - Every harness changes its inputs only after evaluating the rising edge, and the verification
        documents state the rule.
-     - planned
+     - tb_agr_bank, and the load and hold assertions of agr_bank in every simulation
    * - 10
      - Gating removes no flip-flop. With the counter array (about −317 net) and the single crossing (about
        −80), the default build ends near 11,200 flip-flops against the limit of 10,000.
