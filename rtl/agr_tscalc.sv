@@ -129,14 +129,30 @@ module agr_tscalc
     // 0 - 2, 1 - 2 or 2 - 2
     assign borrow = {{(HALF_OP_W - 1) {~&carries_r}}, ^carries_r};
 
+    // The borrow splits at the quarter: the upper quarter is either kept or
+    // taken less one, and that decrement runs beside the lower add.
+    (* keep *)quarter_sum_t                 high_lower;
+    (* keep *)logic         [QUARTER_W-1:0] high_upper_less;
+    logic                         high_upper_borrow;
+    half_t                        high_next;
+
+    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) +
+        quarter_sum_t'(borrow[QUARTER_W-1:0]);
+    assign high_upper_less = operand_r[CORR_W-1-:QUARTER_W] - 1'b1;
+    assign high_upper_borrow = borrow[HALF_OP_W-1] && !high_lower[QUARTER_W];
+    assign high_next = {
+      high_upper_borrow ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
+      high_lower[QUARTER_W-1:0]
+    };
+
     agr_bank #(
         .WIDTH(HALF_OP_W)
     ) u_high_bank (
-        .i_clk(i_clk),
+        .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en(i_sample || hint_step_r),
-        .i_d(i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : operand_r[CORR_W-1:HALF_OP_W] + borrow),
-        .o_q(operand_r[CORR_W-1:HALF_OP_W])
+        .i_en   (i_sample || hint_step_r),
+        .i_d    (i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : high_next),
+        .o_q    (operand_r[CORR_W-1:HALF_OP_W])
     );
 
     // The next frame can be sampled while this one still leaves, so the new
