@@ -176,6 +176,11 @@ module agr_parse
   logic   [         15:0]      seq_field;
   logic   [    SUM_W-1:0]      trailer_off;
   logic                        trailer_fits;
+  logic   [         15:0]      udp_msg_length;
+  logic   [    SUM_W-1:0]      udp_room;
+  logic   [    SUM_W-1:0]      trailer_room;
+  logic                        udp_short;
+  logic                        trailer_room_ok;
   logic   [    LANES-1:0]      ctrl_mask;
   logic                        parsing;
   logic                        reject;
@@ -294,6 +299,7 @@ module agr_parse
       (ptp_view[PTP_VERSION][3:0] != PTP_VERSION_2);
   assign decide = ptp_state && in_word(hits, ptp_upper, PTP_LENGTH);
   assign msg_length = {ptp_view[PTP_LENGTH], ptp_view[PTP_LENGTH+1]};
+  assign udp_msg_length = {pick(window, PTP_LENGTH), pick(window, PTP_LENGTH + 1)};
   assign seq_here = in_word(hits, upper, PTP_SEQ_ID);
   assign seq_field = {pick(window, PTP_SEQ_ID), pick(window, PTP_SEQ_ID + 1)};
 
@@ -301,6 +307,15 @@ module agr_parse
   assign trailer_off = SUM_W'({pointer_r, POINTER_LOW}) + SUM_W'(udp_length) - TRAILER_SPAN;
   // both trailer bytes inside the saturating position range
   assign trailer_fits = (trailer_off[SUM_W-1:LOFF_W] == '0) && !(&trailer_off[LOFF_W-1:0]);
+
+  // The UDP length checks compare messageLength with the kept length less a
+  // constant, which is ready from the registers, so only one compare follows
+  // the lane select. In the UDP states no tag is in view, and the lanes are
+  // read without the tag shift.
+  assign udp_room = SUM_W'(udp_length) - UDP_HEADER_BYTES;
+  assign trailer_room = SUM_W'(udp_length) - TRAILER_SPAN;
+  assign udp_short = udp_room[SUM_W-1] || (udp_room[15:0] < udp_msg_length);
+  assign trailer_room_ok = !trailer_room[SUM_W-1] && (trailer_room[15:0] >= udp_msg_length);
 
   // Only bytes up to ptp_off+3 decide the class, so in the deciding word the
   // lanes after it may hold the terminate or an error.
@@ -462,10 +477,8 @@ module agr_parse
       seq_id_nxt = '0;
       seq_load = 1'b1;
       offsets_load = 1'b1;
-      malformed_nxt = (SUM_W'(msg_length) < PTP_LENGTH_MIN) ||
-          (udp_state && (SUM_W'(udp_length) < SUM_W'(msg_length) + UDP_HEADER_BYTES));
-      trailer_nxt   = (state_r == ST_UDP6) && trailer_fits &&
-          (SUM_W'(udp_length) >= SUM_W'(msg_length) + TRAILER_SPAN);
+      malformed_nxt = (SUM_W'(msg_length) < PTP_LENGTH_MIN) || (udp_state && udp_short);
+      trailer_nxt = (state_r == ST_UDP6) && trailer_fits && trailer_room_ok;
       csum_off_nxt = '0;
       case (state_r)
         ST_UDP4: begin
