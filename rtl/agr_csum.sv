@@ -187,13 +187,17 @@ module agr_csum
   assign trailer_widx = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
   assign trailer_next_widx = trailer_widx + pos_t'(1);
 
-  // slots of the byte ahead of the PTP header and of originTimestamp, kept a
-  // cycle like the positions
-  always_ff @(posedge i_clk) begin
-    head_slot <= i_desc.ptp_off[2:1] - slot_t'(1);
-  end
-
+  // Slot of the byte ahead of the PTP header, or of originTimestamp when that
+  // step is picked, kept a cycle like the positions. The select is made
+  // ahead of the register, because the kept slot steers every word of the
+  // old field and has no time left for a select behind it. Every read of
+  // the header slot falls on a field step, where the key is that slot.
+  assign head_slot = i_desc.ptp_off[2:1] - slot_t'(1);
   assign origin_slot = head_slot + slot_t'(PTP_ORIGIN / 2 + 1);
+
+  always_ff @(posedge i_clk) begin
+    key_slot <= origin_next ? origin_slot : head_slot;
+  end
 
   // The steps are picked on the data word ahead of each one and kept, since
   // the descriptor comes through the hand-off select of the editor, too late
@@ -226,7 +230,6 @@ module agr_csum
   assign origin_step = i_out_data && origin_pick;
   assign trailer_step = i_out_data && trailer_pick;
   assign trailer_split = &i_desc.csum_off[2:0];
-  assign key_slot = origin_pick ? origin_slot : head_slot;
 
   // ==========================================================================
   // Old words
@@ -244,11 +247,11 @@ module agr_csum
     old_two_step = i_line[LINE_EARLY].data[TWO_STEP_BIT];
     old_extra    = slot_word(i_line[LINE_EARLY].data, 0);
     for (int slot = 1; slot < SLOTS; slot++) begin
-      if (head_slot == SLOT_W'(slot)) begin
+      if (key_slot == SLOT_W'(slot)) begin
         old_csum     = slot_word(i_line[LINE_CSUM].data, slot);
         old_two_step = i_line[LINE_EARLY].data[WORD_W*slot+TWO_STEP_BIT];
+        old_extra    = slot_word(i_line[LINE_EARLY].data, slot);
       end
-      if (key_slot == SLOT_W'(slot)) old_extra = slot_word(i_line[LINE_EARLY].data, slot);
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       old_line[slot] = slot > key_slot ? slot_word(i_line[LINE_EARLY].data, slot) :
@@ -426,9 +429,8 @@ module agr_csum
       {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD) == trailer_widx));
   assert property (field_step || origin_step || new_step_r || trailer_step |->
       is_ipv4 == desc_ipv4 && is_ipv6 == desc_ipv6);
-  assert property (field_step || origin_step |->
-      head_slot == i_desc.ptp_off[2:1] - slot_t'(1) &&
-      origin_slot == i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2));
+  assert property (field_step |-> key_slot == i_desc.ptp_off[2:1] - slot_t'(1));
+  assert property (origin_step |-> key_slot == i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2));
 
   // the early lane copy matches the descriptor at the trailer
   assert property (trailer_step |-> trailer_lane_r == i_desc.csum_off[2:0]);
