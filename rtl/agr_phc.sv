@@ -503,14 +503,31 @@ module agr_phc
     return UPPER_W'(({a, carry_in} + {b, carry_in}) >> 1);
   endfunction
 
+  // The shared part is itself split, its upper half summed for both carries
+  // out of the lower half, so no carry runs through all of its bits. The
+  // split sums are kept as built, because synthesis otherwise merges the
+  // selects back into one carry chain.
+  localparam int SHARED_LOW_W = SHARED_W / 2;
+  localparam int SHARED_HIGH_W = SHARED_W - SHARED_LOW_W;
+
+  logic [SHARED_LOW_W:0] shared_low;
+  (* keep *) logic [SHARED_HIGH_W:0] shared_high_plain;
+  (* keep *) logic [SHARED_HIGH_W:0] shared_high_carry;
   logic [SHARED_W:0] shared_total;
   logic shared_carry;
-  logic [UPPER_W-1:0] keep_upper_plain;
-  logic [UPPER_W-1:0] keep_upper_carry;
-  logic [UPPER_W-1:0] wrap_upper_plain;
-  logic [UPPER_W-1:0] wrap_upper_carry;
+  (* keep *) logic [UPPER_W-1:0] keep_upper_plain;
+  (* keep *) logic [UPPER_W-1:0] keep_upper_carry;
+  (* keep *) logic [UPPER_W-1:0] wrap_upper_plain;
+  (* keep *) logic [UPPER_W-1:0] wrap_upper_carry;
 
-  assign shared_total = {1'b0, keep_sum[SHARED_W-1:0]} + {1'b0, keep_carry[SHARED_W-1:0]};
+  assign shared_low = {1'b0, keep_sum[SHARED_LOW_W-1:0]} + {1'b0, keep_carry[SHARED_LOW_W-1:0]};
+  assign shared_high_plain = {1'b0, keep_sum[SHARED_W-1:SHARED_LOW_W]} +
+      {1'b0, keep_carry[SHARED_W-1:SHARED_LOW_W]};
+  assign shared_high_carry = {1'b0, keep_sum[SHARED_W-1:SHARED_LOW_W]} +
+      {1'b0, keep_carry[SHARED_W-1:SHARED_LOW_W]} + 1'b1;
+  assign shared_total = {
+    shared_low[SHARED_LOW_W] ? shared_high_carry : shared_high_plain, shared_low[SHARED_LOW_W-1:0]
+  };
   assign shared_carry = shared_total[SHARED_W];
   assign keep_upper_plain = upper_add(
       keep_sum[SUM_W-1:SHARED_W], keep_carry[SUM_W-1:SHARED_W], 1'b0
@@ -537,23 +554,46 @@ module agr_phc
   // An increment of at least 1 ns outweighs any slew amount, so only a
   // folded step can borrow, and then the seconds are the plain sum. The
   // other two outcomes are summed in parallel with the fold as the carry-in.
-  function automatic sec_t sec_add(input sec_t a, input sec_t b, input sec_t c,
-                                   input logic carry_in);
-    logic [SEC_W-2:0] carry;
-    carry = (a[SEC_W-2:0] & b[SEC_W-2:0]) | (a[SEC_W-2:0] & c[SEC_W-2:0])
-        | (b[SEC_W-2:0] & c[SEC_W-2:0]);
-    return SEC_W'(({a ^ b ^ c, carry_in} + {carry, 1'b0, carry_in}) >> 1);
-  endfunction
+  //
+  // The three sums split at the half. Their carry-save pairs differ only in
+  // the low half, so one upper sum for each carry in serves all three.
+  localparam int SEC_LOW_W = SEC_W / 2;
+  localparam int SEC_HIGH_W = SEC_W - SEC_LOW_W;
 
   sec_t sec_step;
+  sec_t sec_sum;
+  sec_t sec_carry;
+  logic [SEC_LOW_W-1:0] up_sum;
+  logic [SEC_LOW_W-1:0] up_carry;
   sec_t sec_base;
   sec_t sec_up;
   sec_t sec_down;
 
+  // The low and upper sums are kept as built, because synthesis otherwise
+  // folds the selects back into one carry chain.
+  (* keep *) logic [SEC_LOW_W:0] low_down;
+  (* keep *) logic [SEC_LOW_W:0] low_base;
+  (* keep *) logic [SEC_LOW_W:0] low_up;
+  (* keep *) logic [SEC_HIGH_W-1:0] high_plain;
+  (* keep *) logic [SEC_HIGH_W-1:0] high_carry;
+
+  // carry-save pairs of sec + step and of sec + step + 1
   assign sec_step = fire_step_r ? shadow_sec_r : '0;
-  assign sec_base = sec_add(tod_r.sec, sec_step, '0, fire_fold_r);
-  assign sec_up   = sec_add(tod_r.sec, sec_step, SEC_W'(1), fire_fold_r);
-  assign sec_down = tod_r.sec + sec_step;
+  assign sec_sum = tod_r.sec ^ sec_step;
+  assign sec_carry = {tod_r.sec[SEC_W-2:0] & sec_step[SEC_W-2:0], 1'b0};
+  assign up_sum = sec_sum[SEC_LOW_W-1:0] ^ SEC_LOW_W'(1);
+  assign up_carry = sec_carry[SEC_LOW_W-1:0] | SEC_LOW_W'({tod_r.sec[0] | sec_step[0], 1'b0});
+
+  assign low_down = {1'b0, sec_sum[SEC_LOW_W-1:0]} + {1'b0, sec_carry[SEC_LOW_W-1:0]};
+  assign low_base = {1'b0, sec_sum[SEC_LOW_W-1:0]} + {1'b0, sec_carry[SEC_LOW_W-1:0]}
+      + (SEC_LOW_W + 1)'(fire_fold_r);
+  assign low_up = {1'b0, up_sum} + {1'b0, up_carry} + (SEC_LOW_W + 1)'(fire_fold_r);
+  assign high_plain = sec_sum[SEC_W-1:SEC_LOW_W] + sec_carry[SEC_W-1:SEC_LOW_W];
+  assign high_carry = sec_sum[SEC_W-1:SEC_LOW_W] + sec_carry[SEC_W-1:SEC_LOW_W] + 1'b1;
+
+  assign sec_down = {low_down[SEC_LOW_W] ? high_carry : high_plain, low_down[SEC_LOW_W-1:0]};
+  assign sec_base = {low_base[SEC_LOW_W] ? high_carry : high_plain, low_base[SEC_LOW_W-1:0]};
+  assign sec_up = {low_up[SEC_LOW_W] ? high_carry : high_plain, low_up[SEC_LOW_W-1:0]};
 
   always_comb begin
     if (fire_load) begin
