@@ -17,6 +17,7 @@ module agr_rxcfg
     output path_settings_t       o_settings,
     output logic                 o_settings_valid,
     output tf_cfg_t              o_tf_cfg,
+    output logic           [4:0] o_kp_copy,
     input  path_events_t         i_events,
     output logic           [2:0] o_event_toggles
 );
@@ -166,6 +167,7 @@ module agr_rxcfg
   assign o_core_rst_n = core_rst_n_sync;
   assign o_settings = cfg.path;
   assign o_settings_valid = valid;
+  assign o_kp_copy = cfg.follow.kp_shift;
 
   always_comb begin
     o_tf_cfg = '0;

@@ -4,18 +4,20 @@
 module agr_tfollow
   import agr_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_core_rst_n,
-    input  res_gray_t i_res_gray,
-    input  tf_cfg_t   i_cfg,
-    input  logic      i_hold,
-    output logic      o_snap_req,
-    input  logic      i_snap_ack,
-    input  corr_t     i_snap,
-    output logic      o_heartbeat,
-    output corr_t     o_time,
-    output logic      o_locked
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_core_rst_n,
+    input  res_gray_t       i_res_gray,
+    input  tf_cfg_t         i_cfg,
+    input  logic            i_cfg_valid,
+    input  logic      [4:0] i_kp_copy,
+    input  logic            i_hold,
+    output logic            o_snap_req,
+    input  logic            i_snap_ack,
+    input  corr_t           i_snap,
+    output logic            o_heartbeat,
+    output corr_t           o_time,
+    output logic            o_locked
 );
 
   // ==========================================================================
@@ -219,9 +221,21 @@ module agr_tfollow
 
   // The settings crossing raises smaller shifts to the minimum before the
   // copy, which keeps the compare off the shift selects.
-  assign kp_used = kp_shift;
+  //
+  // The proportional term shifts by the settings copy ahead of the select of
+  // the reset gain, and the select follows the shift. The valid level
+  // reaches the follower late in the cycle, and this keeps it off the shift
+  // selects. The result equals a shift by kp_shift.
+  logic signed [INCR_W:0] prop_copy;
+  logic signed [INCR_W:0] prop_reset;
+
+  assign kp_used = i_kp_copy;
   assign ki_used = ki_shift;
-  assign prop_wide = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
+  assign prop_copy = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
+  assign prop_reset = (INCR_W + 1)'($signed(
+      {err_r, {ERR_LSB{1'b0}}, 1'b0}
+  ) >>> TF_CFG_RESET.kp_shift);
+  assign prop_wide = i_cfg_valid ? prop_copy : prop_reset;
   assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
@@ -474,6 +488,11 @@ module agr_tfollow
       |-> time_r - time_past_r == CORR_W'(incr_past_r));
   a_gains_raised :
   assert property (disable iff (!i_rst_n) kp_shift >= KP_SHIFT_MIN && ki_shift >= KI_SHIFT_MIN);
+
+  // the copy and the valid level give the gain of the settings
+  a_kp_copy :
+  assert property (disable iff (!i_rst_n)
+      kp_shift == (i_cfg_valid ? i_kp_copy : TF_CFG_RESET.kp_shift));
   a_incr_range :
   assert property (disable iff (!ctrl_rst_n) incr > INCR_W'(100_000));
   a_align_no_carry :

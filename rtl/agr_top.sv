@@ -189,6 +189,7 @@ module agr_top
     path_settings_t               rx_settings;
     logic                         rx_settings_valid;
     tf_cfg_t                      rx_tf_cfg;
+    logic           [        4:0] rx_kp_copy;
     logic                         rx_core_rst_n;
     path_events_t                 rx_events;
     corr_t                        rx_time;
@@ -262,6 +263,7 @@ module agr_top
         .o_settings      (rx_settings),
         .o_settings_valid(rx_settings_valid),
         .o_tf_cfg        (rx_tf_cfg),
+        .o_kp_copy       (rx_kp_copy),
         .i_events        (rx_events),
         .o_event_toggles (rx_event_toggles[port])
     );
@@ -273,6 +275,8 @@ module agr_top
         .i_core_rst_n(rx_core_rst_n),
         .i_res_gray  (res_gray),
         .i_cfg       (rx_tf_cfg),
+        .i_cfg_valid (rx_settings_valid),
+        .i_kp_copy   (rx_kp_copy),
         .i_hold      (hold),
         .o_snap_req  (rx_snap_req),
         .i_snap_ack  (snap_ack[port]),

@@ -206,6 +206,7 @@ module tb_agr_regs #(
         .o_settings      (rx_settings[p]),
         .o_settings_valid(rx_settings_valid[p]),
         .o_tf_cfg        (rx_tf_cfg[p]),
+        .o_kp_copy       (),
         .i_events        (rx_events[p]),
         .o_event_toggles (rx_toggles[p])
     );

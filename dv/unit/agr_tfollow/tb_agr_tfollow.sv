@@ -116,6 +116,8 @@ module tb_agr_tfollow;
       .i_core_rst_n(rx_core_rst_n),
       .i_res_gray  (res_gray),
       .i_cfg       (cfg),
+      .i_cfg_valid (1'b1),
+      .i_kp_copy   (cfg.kp_shift),
       .i_hold      (hold),
       .o_snap_req  (follow_snap_req),
       .i_snap_ack  (snap_ack),
