@@ -145,6 +145,7 @@ module agr_place
 
   logic        hdr_upper;
   logic        upper_r;
+  (* keep *)logic upper_mask_r;
   widx_t       rel_next;
   widx_t       widx_next;
   widx_t       flags_word;
@@ -154,6 +155,9 @@ module agr_place
   logic  [2:0] flags_lane;
   logic  [2:0] corr_lane;
   logic  [2:0] origin_lane;
+  logic  [2:0] flags_mask_lane;
+  logic  [2:0] corr_mask_lane;
+  logic  [2:0] origin_mask_lane;
   widx_t       csum_second;
   logic        step;
 
@@ -189,6 +193,7 @@ module agr_place
 
   always_ff @(posedge i_clk) begin
     upper_r          <= hdr_upper;
+    upper_mask_r     <= hdr_upper;
     at_check_r       <= step && (rel_next == check_word);
     at_flags_r       <= step && (rel_next == flags_word);
     at_corr_r        <= step && (rel_next == corr_word);
@@ -209,6 +214,13 @@ module agr_place
   assign flags_lane  = field_lane(upper_r, PTP_FLAGS);
   assign corr_lane   = field_lane(upper_r, PTP_CORR);
   assign origin_lane = field_lane(upper_r, PTP_ORIGIN);
+
+  // The header lane is kept twice. The copy above steers the new bytes, and
+  // this one the checks and the lane masks, so neither carries the fan-out
+  // of the other ahead of the FCS fold.
+  assign flags_mask_lane  = field_lane(upper_mask_r, PTP_FLAGS);
+  assign corr_mask_lane   = field_lane(upper_mask_r, PTP_CORR);
+  assign origin_mask_lane = field_lane(upper_mask_r, PTP_ORIGIN);
 
   // ==========================================================================
   // Field checks
@@ -264,7 +276,7 @@ module agr_place
     return span_mask(qpos_t'(lane), qpos_t'(lane) + HDR_TO_FLAGS_END);
   endfunction
 
-  assign head_mask = head_span(csum_lead, flags_lane);
+  assign head_mask = head_span(csum_lead, flags_mask_lane);
 
   // The line moves on by one word every cycle, so the control bits of R4..R1
   // are those that R5..R2 hold in the next cycle. The checks are made on them
@@ -421,12 +433,12 @@ module agr_place
     csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
 
     corr_mask = '0;
-    if (place_corr) corr_mask = lanes_from(corr_lane);
-    if (place_corr_next) corr_mask = lanes_below({1'b0, corr_lane});
+    if (place_corr) corr_mask = lanes_from(corr_mask_lane);
+    if (place_corr_next) corr_mask = lanes_below({1'b0, corr_mask_lane});
 
     origin_mask = '0;
-    if (place_origin) origin_mask = lanes_from(origin_lane);
-    if (place_origin_next) origin_mask = lanes_below({1'b0, origin_lane} + 4'd2);
+    if (place_origin) origin_mask = lanes_from(origin_mask_lane);
+    if (place_origin_next) origin_mask = lanes_below({1'b0, origin_mask_lane} + 4'd2);
   end
 
   always_comb begin
@@ -454,7 +466,7 @@ module agr_place
 
   always_comb begin
     field_mask = csum_mask | corr_mask | origin_mask;
-    if (place_flags) field_mask[flags_lane] = 1'b1;
+    if (place_flags) field_mask[flags_mask_lane] = 1'b1;
   end
 
   // the direct lanes keep their old bytes here and reach R6 behind the FCS unit
@@ -485,7 +497,7 @@ module agr_place
   lanes_t origin_old_lanes;
 
   assign wrote_now = wrote_r || (o_edit_mask != '0);
-  assign corr_done_now = corr_done_r || (lead_long && place_corr && (corr_lane == '0)) ||
+  assign corr_done_now = corr_done_r || (lead_long && place_corr && (corr_mask_lane == '0)) ||
       place_corr_next;
   assign insert_done_now = insert_done_r || place_origin_next;
 
@@ -601,6 +613,9 @@ module agr_place
   always_ff @(posedge i_clk) begin
     first_word <= i_out_sof;
   end
+
+  a_upper_copy :
+  assert property (upper_mask_r == upper_r);
 
   a_positions :
   assert property (edit_en && i_out_data && !first_word |-> upper_r == hdr_upper &&
