@@ -716,8 +716,8 @@ module agr_regs
   counter_t                    row_word;
   pending_t                    visit_pending;
   logic     [     PENDING_W:0] low_sum;
-  logic     [     UPPER_W-1:0] upper_ones;
-  logic     [ UPPER_BYTES-1:0] byte_ones;
+  (* keep *)logic     [     UPPER_W-1:0] upper_ones;
+  (* keep *)logic     [ UPPER_BYTES-1:0] byte_ones;
   logic     [     UPPER_W-1:0] upper_carry;
   counter_t                    visit_sum;
   pending_t [COUNTER_ROWS-1:0] pending_nxt;
@@ -746,7 +746,8 @@ module agr_regs
 
   // The pending count enters the low bits, and their carry reaches the upper
   // bits through a lookahead over bytes, so the sum fits the half cycle left
-  // after a row's latches open.
+  // after a row's latches open. The byte terms are kept as built, because
+  // synthesis otherwise chains them into one ripple.
   assign low_sum   = {1'b0, row_value[PENDING_W-1:0]} + {1'b0, visit_pending};
 
   always_comb begin
