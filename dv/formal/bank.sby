@@ -1,0 +1,35 @@
+# ============================================================================
+# bank.sby: gated bank equal to its flip-flop model
+# ============================================================================
+
+# Multi-clock proofs at every time step, unbounded, of a 2-bit bank with and
+# without reset. The inputs change only with the rising clock, as they come
+# from registers of i_clk, and the two banks start from the same word with
+# the clock low. Every bit of a bank has its own flip-flop behind the one
+# gate, so the width does not change the argument.
+
+[tasks]
+data
+reset
+
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+data: read_slang -D FORMAL -D SYNTHESIS --top agr_bank -G WIDTH=2 -G RESET=0 agr_fv_bank_model.sv
+reset: read_slang -D FORMAL -D SYNTHESIS --top agr_bank -G WIDTH=2 -G RESET=1 -G RESET_VALUE=2 agr_fv_bank_model.sv
+rename agr_bank agr_fv_bank_ref
+data: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_bank_equiv -G WIDTH=2 -G RESET=0 agr_clock_gate.sv agr_bank.sv agr_fv_bank_equiv.sv
+reset: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_bank_equiv -G WIDTH=2 -G RESET=1 -G RESET_VALUE=2 agr_clock_gate.sv agr_bank.sv agr_fv_bank_equiv.sv
+prep -top agr_fv_bank_equiv
+flatten
+
+[files]
+agr_fv_bank_model.sv
+../../rtl/agr_clock_gate.sv
+../../rtl/agr_bank.sv
+agr_fv_bank_equiv.sv
