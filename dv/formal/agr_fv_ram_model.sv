@@ -4,7 +4,8 @@
 // The shipped agr_ram is a latch array on gated clocks, which the single-clock
 // proofs cannot read. This model stands in for the array behind the wrapper
 // and keeps its port timing: a write at the rising edge, a combinational read,
-// and the old word for a read of the row being written.
+// and the old word for a read of the row being written. ram.sby proves the two
+// equal at every rising edge for every row written since start.
 module agr_ram #(
     parameter int WIDTH  = 8,
     parameter int DEPTH  = 16,
