@@ -53,10 +53,12 @@ TOP_SOURCES := $(wildcard $(TOP_DIR)/*.cpp) \
                $(filter-out %/test_model.cpp,$(wildcard $(TOP_DIR)/model/*.cpp))
 TOP_HEADERS := $(wildcard $(TOP_DIR)/*.h $(TOP_DIR)/model/*.h)
 TOP_RTL     := $(filter %.sv,$(shell cat $(TOP_RTL_LIST) 2>/dev/null))
+TOP_CHECKS  := dv/checkers/agr_tsq_mailbox_check.sv dv/checkers/agr_tsq_mailbox_bind.sv
 TOP_CFLAGS  := -std=c++17 -O2 -I$(abspath $(TOP_DIR)) -I$(abspath $(TOP_DIR)/model)
 
 TOP_COMMON  := --cc --exe --build -j $(or $(NPROC),2) --assert -Wno-fatal -O2 \
-               --top-module agr_top -f $(TOP_RTL_LIST) -LDFLAGS -lz -o Vagr_top \
+               --top-module agr_top -f $(TOP_RTL_LIST) $(abspath $(TOP_CHECKS)) \
+               -LDFLAGS -lz -o Vagr_top \
                $(abspath $(TOP_SOURCES))
 TOP_OPTIONS := $(TOP_COMMON) -CFLAGS "$(TOP_CFLAGS)"
 TOP_VLAN0   := $(TOP_COMMON) -GMAX_VLAN=0 -CFLAGS "$(TOP_CFLAGS) -DAGR_MAX_VLAN=0"
@@ -102,13 +104,13 @@ $(TOP_CASES)/.done: dv/tests/cases/ptp_frames.py
 # ----------------------------------------------------------------------------
 # Builds: the team simulator's verilate flow, and plain Verilator for coverage
 # ----------------------------------------------------------------------------
-$(TOP_BUILD)/sim/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+$(TOP_BUILD)/sim/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) $(TOP_RTL_LIST) \
                            $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/sim
 	$(VERILATE) $(TOP_OPTIONS) $(TOP_SIM_X) --Mdir $(TOP_BUILD)/sim > $(TOP_BUILD)/sim.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/sim.log; exit 1; }
 
-$(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+$(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) $(TOP_RTL_LIST) \
                                  $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/verilator
 	$(VERILATOR) $(TOP_OPTIONS) $(TOP_X_OPTIONS) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator \
@@ -116,13 +118,13 @@ $(TOP_BUILD)/verilator/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_
 	  || { tail -n 40 $(TOP_BUILD)/verilator.log; exit 1; }
 
 # the MAX_VLAN = 0 build, for the tests in TOP_VLAN0_TESTS
-$(TOP_BUILD)/sim-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+$(TOP_BUILD)/sim-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) $(TOP_RTL_LIST) \
                                  $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/sim-vlan0
 	$(VERILATE) $(TOP_VLAN0) $(TOP_SIM_X) --Mdir $(TOP_BUILD)/sim-vlan0 > $(TOP_BUILD)/sim-vlan0.log 2>&1 \
 	  || { tail -n 40 $(TOP_BUILD)/sim-vlan0.log; exit 1; }
 
-$(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) \
+$(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) \
                                        $(TOP_RTL_LIST) $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/verilator-vlan0
 	$(VERILATOR) $(TOP_VLAN0) $(TOP_X_OPTIONS) $(TOP_COVERAGE) --Mdir $(TOP_BUILD)/verilator-vlan0 \
@@ -131,7 +133,7 @@ $(TOP_BUILD)/verilator-vlan0/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) 
 
 # the TSQ_DEPTH = 8 and 64 builds, for the tests in TOP_TSQ8_TESTS and TOP_TSQ64_TESTS
 $(TOP_BUILD)/sim-tsq8/Vagr_top $(TOP_BUILD)/sim-tsq64/Vagr_top: $(TOP_BUILD)/sim-%/Vagr_top: \
-    $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) $(TOP_STAMP)
+    $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) $(TOP_RTL_LIST) $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/sim-$*
 	$(VERILATE) $(TOP_$(call top_upper,$*)) $(TOP_SIM_X) --Mdir $(TOP_BUILD)/sim-$* \
 	  > $(TOP_BUILD)/sim-$*.log 2>&1 || { tail -n 40 $(TOP_BUILD)/sim-$*.log; exit 1; }
@@ -139,7 +141,7 @@ $(TOP_BUILD)/sim-tsq8/Vagr_top $(TOP_BUILD)/sim-tsq64/Vagr_top: $(TOP_BUILD)/sim
 top_upper = $(subst tsq,TSQ,$(1))
 
 $(TOP_BUILD)/verilator-tsq8/Vagr_top $(TOP_BUILD)/verilator-tsq64/Vagr_top: \
-    $(TOP_BUILD)/verilator-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_RTL_LIST) \
+    $(TOP_BUILD)/verilator-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) $(TOP_RTL_LIST) \
     $(TOP_STAMP)
 	@mkdir -p $(TOP_BUILD)/verilator-$*
 	$(VERILATOR) $(TOP_$(call top_upper,$*)) $(TOP_X_OPTIONS) $(TOP_COVERAGE) \
@@ -150,13 +152,13 @@ $(TOP_BUILD)/verilator-tsq8/Vagr_top $(TOP_BUILD)/verilator-tsq64/Vagr_top: \
 TOP_PARAM_SIM      := $(foreach build,$(TOP_PARAM_BUILDS),$(TOP_BUILD)/sim-$(build)/Vagr_top)
 TOP_PARAM_VERILATOR := $(foreach build,$(TOP_PARAM_BUILDS),$(TOP_BUILD)/verilator-$(build)/Vagr_top)
 
-$(TOP_PARAM_SIM): $(TOP_BUILD)/sim-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) \
+$(TOP_PARAM_SIM): $(TOP_BUILD)/sim-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) \
                                                $(TOP_RTL_LIST) $(TOP_STAMP)
 	@mkdir -p $(@D)
 	$(VERILATE) $(TOP_COMMON) $(TOP_PARAMS_$*) $(TOP_SIM_X) --Mdir $(@D) > $(@D).log 2>&1 \
 	  || { tail -n 40 $(@D).log; exit 1; }
 
-$(TOP_PARAM_VERILATOR): $(TOP_BUILD)/verilator-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) \
+$(TOP_PARAM_VERILATOR): $(TOP_BUILD)/verilator-%/Vagr_top: $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_RTL) $(TOP_CHECKS) \
                                                            $(TOP_RTL_LIST) $(TOP_STAMP)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_COMMON) $(TOP_PARAMS_$*) $(TOP_X_OPTIONS) $(TOP_COVERAGE) --Mdir $(@D) \
