@@ -5,39 +5,63 @@
 SBY           ?= sby
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(CURDIR)/build/formal
-FORMAL_PROOFS := path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes \
+FORMAL_PROOFS := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
+                 path_fields-egress_gap_vlan2 path_fields-ingress_gap_vlan2 \
+                 path_ctrl-egress_bytes_vlan2 path_ctrl-ingress_bytes_vlan2 \
+                 path_ctrl-egress_vlan2 path_ctrl-ingress_vlan2 \
+                 path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes \
                  path_ctrl-ingress_bytes path_fields-egress path_fields-ingress \
                  path_fields-egress_gap path_fields-ingress_gap \
-                 tsq-prove tsq-prove_odd tsq-cover
+                 tsq-prove tsq-prove_odd tsq-cover bank-data bank-reset ram-depth4 ram-depth3
 
-# the regression's set: the unbounded proofs and the bounded ones at depth 20
-FORMAL_CI     := path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes_short \
+# the regression's set: the unbounded proofs and the bounded ones at depth 20,
+# longest first so that the side-by-side runs end close together
+FORMAL_CI     := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
+                 path_fields-egress_gap_vlan2 path_fields-ingress_gap_vlan2 \
+                 path_ctrl-egress_bytes_vlan2 path_ctrl-ingress_bytes_vlan2 \
+                 path_ctrl-egress_vlan2 path_ctrl-ingress_vlan2 \
+                 path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes_short \
                  path_ctrl-ingress_bytes_short path_fields-egress_short \
                  path_fields-ingress_short path_fields-egress_gap_short \
-                 path_fields-ingress_gap_short tsq-prove tsq-prove_odd tsq-cover
+                 path_fields-ingress_gap_short tsq-prove tsq-prove_odd tsq-cover \
+                 bank-data bank-reset ram-depth4 ram-depth3
 FORMAL_RUNS   := $(addprefix formal-,$(sort $(FORMAL_PROOFS) $(FORMAL_CI)))
 
-# The queue proofs (tsq.sby) read agr_fv_ram_model.sv, a flip-flop model of the
-# register file behind agr_ram, in place of the shipped latch array.
+# The proofs read flip-flop models of the gated bank (agr_fv_bank_model.sv)
+# and of the latch register file behind agr_ram (agr_fv_ram_model.sv) in
+# place of the RTL. bank.sby and ram.sby prove each model equal to its RTL,
+# latches and clock gates included, with a multi-clock model.
 
 # kind of each proof, as set in its .sby task
-FORMAL_KIND_path_ctrl-egress        := unbounded proof (PDR)
-FORMAL_KIND_path_ctrl-ingress       := unbounded proof (PDR)
-FORMAL_KIND_path_ctrl-egress_bytes  := bounded proof, depth 30
-FORMAL_KIND_path_ctrl-ingress_bytes := bounded proof, depth 30
-FORMAL_KIND_path_fields-egress      := bounded proof, depth 30
-FORMAL_KIND_path_fields-ingress     := bounded proof, depth 30
-FORMAL_KIND_path_fields-egress_gap  := bounded proof, depth 30
-FORMAL_KIND_path_fields-ingress_gap := bounded proof, depth 30
-FORMAL_KIND_path_ctrl-egress_bytes_short   := bounded proof, depth 20
-FORMAL_KIND_path_ctrl-ingress_bytes_short  := bounded proof, depth 20
-FORMAL_KIND_path_fields-egress_short       := bounded proof, depth 20
-FORMAL_KIND_path_fields-ingress_short      := bounded proof, depth 20
-FORMAL_KIND_path_fields-egress_gap_short   := bounded proof, depth 20
-FORMAL_KIND_path_fields-ingress_gap_short  := bounded proof, depth 20
+FORMAL_KIND_path_ctrl-egress        := unbounded proof (PDR), MAX_VLAN 0
+FORMAL_KIND_path_ctrl-ingress       := unbounded proof (PDR), MAX_VLAN 0
+FORMAL_KIND_path_ctrl-egress_vlan2  := unbounded proof (PDR), MAX_VLAN 2
+FORMAL_KIND_path_ctrl-ingress_vlan2 := unbounded proof (PDR), MAX_VLAN 2
+FORMAL_KIND_path_ctrl-egress_bytes  := bounded proof, depth 30, MAX_VLAN 0
+FORMAL_KIND_path_ctrl-ingress_bytes := bounded proof, depth 30, MAX_VLAN 0
+FORMAL_KIND_path_ctrl-egress_bytes_short   := bounded proof, depth 20, MAX_VLAN 0
+FORMAL_KIND_path_ctrl-ingress_bytes_short  := bounded proof, depth 20, MAX_VLAN 0
+FORMAL_KIND_path_ctrl-egress_bytes_vlan2   := bounded proof, depth 20, MAX_VLAN 2
+FORMAL_KIND_path_ctrl-ingress_bytes_vlan2  := bounded proof, depth 20, MAX_VLAN 2
+FORMAL_KIND_path_fields-egress      := bounded proof, depth 30, MAX_VLAN 0
+FORMAL_KIND_path_fields-ingress     := bounded proof, depth 30, MAX_VLAN 0
+FORMAL_KIND_path_fields-egress_gap  := bounded proof, depth 30, MAX_VLAN 0
+FORMAL_KIND_path_fields-ingress_gap := bounded proof, depth 30, MAX_VLAN 0
+FORMAL_KIND_path_fields-egress_short       := bounded proof, depth 20, MAX_VLAN 0
+FORMAL_KIND_path_fields-ingress_short      := bounded proof, depth 20, MAX_VLAN 0
+FORMAL_KIND_path_fields-egress_gap_short   := bounded proof, depth 20, MAX_VLAN 0
+FORMAL_KIND_path_fields-ingress_gap_short  := bounded proof, depth 20, MAX_VLAN 0
+FORMAL_KIND_path_fields-egress_vlan2       := bounded proof, depth 20, MAX_VLAN 2
+FORMAL_KIND_path_fields-ingress_vlan2      := bounded proof, depth 20, MAX_VLAN 2
+FORMAL_KIND_path_fields-egress_gap_vlan2   := bounded proof, depth 20, MAX_VLAN 2
+FORMAL_KIND_path_fields-ingress_gap_vlan2  := bounded proof, depth 20, MAX_VLAN 2
 FORMAL_KIND_tsq-prove               := unbounded proof (k-induction), 2 ports, depth 4
 FORMAL_KIND_tsq-prove_odd           := unbounded proof (k-induction), 2 ports, depth 6
 FORMAL_KIND_tsq-cover               := cover, every statement reached within 24 cycles
+FORMAL_KIND_bank-data               := unbounded multi-clock proof (PDR), bank without reset
+FORMAL_KIND_bank-reset              := unbounded multi-clock proof (PDR), bank with reset
+FORMAL_KIND_ram-depth4              := unbounded multi-clock proof (PDR), 4 rows
+FORMAL_KIND_ram-depth3              := unbounded multi-clock proof (PDR), 3 rows
 
 .PHONY: formal formal-ci formal-all formal-ci-all $(FORMAL_RUNS)
 
@@ -56,6 +80,7 @@ formal-ci-all: $(addprefix formal-,$(FORMAL_CI))
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
+	@start=$$(date +%s); \
 	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*))
-	@echo "formal-$*: PASS, $(FORMAL_KIND_$*)"
+	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) && \
+	echo "formal-$*: PASS, $(FORMAL_KIND_$*), $$(($$(date +%s) - start)) s"

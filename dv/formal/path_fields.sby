@@ -4,16 +4,23 @@
 
 # Bounded proofs. The gap tasks add three idle words after every terminate.
 # The _short tasks stop at depth 20 (about 13 words) to fit the regression.
+# The vlan2 tasks build the path at MAX_VLAN 2, the default, to the same
+# depth, and the others at MAX_VLAN 0. Gated banks are read as their
+# flip-flop model, which bank.sby proves equal to the wrapper.
 
 [tasks]
-egress egress_setup full
-ingress ingress_setup full
-egress_gap egress_gap_setup full
-ingress_gap ingress_gap_setup full
-egress_short egress_setup short
-ingress_short ingress_setup short
-egress_gap_short egress_gap_setup short
-ingress_gap_short ingress_gap_setup short
+egress             egress_v0 full
+ingress            ingress_v0 full
+egress_gap         egress_gap_v0 full
+ingress_gap        ingress_gap_v0 full
+egress_short       egress_v0 short
+ingress_short      ingress_v0 short
+egress_gap_short   egress_gap_v0 short
+ingress_gap_short  ingress_gap_v0 short
+egress_vlan2       egress_v2 short
+ingress_vlan2      ingress_v2 short
+egress_gap_vlan2   egress_gap_v2 short
+ingress_gap_vlan2  ingress_gap_v2 short
 
 [options]
 mode bmc
@@ -24,10 +31,14 @@ short: depth 20
 smtbmc yices
 
 [script]
-egress_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
-ingress_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
-egress_gap_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
-ingress_gap_setup: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+egress_v0: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+ingress_v0: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+egress_gap_v0: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=0 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+ingress_gap_v0: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=0 -G INGRESS=1 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+egress_v2: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=2 -G INGRESS=0 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+ingress_v2: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=2 -G INGRESS=1 -D AGR_FV_MIN_GAP=0 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+egress_gap_v2: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=2 -G INGRESS=0 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
+ingress_gap_v2: read_slang -D FORMAL -D SYNTHESIS --top agr_path -G MAX_VLAN=2 -G INGRESS=1 -D AGR_FV_MIN_GAP=3 agr_pkg.sv agr_fv_bank_model.sv agr_gmii.sv agr_parse.sv agr_tscalc.sv agr_csum.sv agr_fcs.sv agr_place.sv agr_edit.sv agr_path.sv agr_fv_frame_map.sv agr_fv_path_shadow.sv agr_fv_path_fields.sv
 prep -top agr_path
 flatten
 # time operands and the checksum sum only carry values into edited bytes,
@@ -40,6 +51,7 @@ setundef -anyseq
 
 [files]
 ../../rtl/agr_pkg.sv
+agr_fv_bank_model.sv
 ../../rtl/agr_gmii.sv
 ../../rtl/agr_parse.sv
 ../../rtl/agr_tscalc.sv
