@@ -18,7 +18,8 @@ cases of section 3. Nothing in that second reading was run, so each of its cases
 an assertion or a rule in the specification.
 
 Severity is serious when the fault corrupts time or data, hangs the block or misses a target, and minor
-otherwise. "Planned" in the last column means that the covering test is not written yet.
+otherwise. The last column names the test or run that covers each case. Where no test of make test covers
+it, the column says so and names the run that showed the case.
 
 First review
 ============
@@ -211,7 +212,9 @@ The cases of the second reading are listed below.
      - The intake serves mailboxes before egress and event entries, and each acknowledge is launched two
        cycles before its data is taken. The core side now copies a mailbox entry into a core register as
        soon as it sees the request and acknowledges at once.
-     - top-level tsq_line_rate, tb_agr_tsq (an entry behind a waiting mailbox)
+     - top-level tsq_line_rate, tb_agr_tsq (an entry behind a waiting mailbox), and the mailbox checker
+       (no loss, no duplicate, order) in tb_agr_tsq, tb_agr_tsq_p1d8, tb_agr_tsq_p8d64 and every
+       top-level test
 
 Review of the path redesign for area
 ====================================
@@ -297,8 +300,8 @@ fcs. The findings are listed below.
      - Serious
      - Open, listed in the known-issues list. The proposed fix is a passed flag for the trailer check, as
        the other fields have, so that a saturated word index cannot repeat it.
-     - planned (tb_agr_path, trailers at line offsets 2040 to 2047, with the reference taking a trailer
-       beyond 2047 as none)
+     - No test of make test. The review's run of tb_agr_path on a copy with trailers at line offsets 2040
+       to 2047 showed it. Those directed cases stayed in that copy and were not added to the testbench.
    * - 2
      - tb_agr_path fails on edit at seeds 21, 22, 32 and 51. An error character sits on domainNumber
        (byte H+4), which cuts no field, and the reference expects the domain byte as it was before the
@@ -307,7 +310,8 @@ fcs. The findings are listed below.
      - Minor
      - The reference takes the domain from the line as well. The specification does not give the tag of a
        frame with a control character in domainNumber or sequenceId, and it should say so. Open.
-     - planned (tb_agr_path at several seeds)
+     - No test of make test, which runs tb_agr_path at seed 1 only. The review's run of tb_agr_path at
+       seeds 1 to 61 showed it at seeds 21, 22, 32 and 51.
    * - 3
      - The eight paths of the default build hold 7,304 flip-flops on edit and 7,285 merged, against 7,116
        on main, although an egress path alone falls from 940 to 919. Each ingress path now keeps its own new
@@ -322,4 +326,5 @@ fcs. The findings are listed below.
        queue section is printed twice.
      - Minor
      - The blocks are resolved to one text.
-     - none (the documents have no check for merge markers)
+     - No test of make test, because the documents have no check for merge markers. A search of doc/
+       and the README for merge markers finds none.
