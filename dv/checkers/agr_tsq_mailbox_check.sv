@@ -1,6 +1,8 @@
 // ============================================================================
 // agr_tsq_mailbox_check.sv: mailbox entries delivered once and in order
 // ============================================================================
+// only the fields that the mailbox carries are compared
+/* verilator lint_off UNUSEDSIGNAL */
 module agr_tsq_mailbox_check
   import agr_pkg::*;
 #(
@@ -23,6 +25,7 @@ module agr_tsq_mailbox_check
     input logic        i_take,
     input logic        o_drop
 );
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int OPERAND_LSB = 8;
   localparam int OPERAND_W = 32;
