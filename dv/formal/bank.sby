@@ -27,6 +27,9 @@ data: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_bank_equiv -G WIDTH=2 -G RE
 reset: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_bank_equiv -G WIDTH=2 -G RESET=1 -G RESET_VALUE=2 agr_clock_gate.sv agr_bank.sv agr_fv_bank_equiv.sv
 prep -top agr_fv_bank_equiv
 flatten
+# the harness registers on i_step_clk advance at every formal time step
+select -set step w:i_step_clk %co:+[CLK] t:$dff %i
+formalff -clk2ff @step
 
 [files]
 agr_fv_bank_model.sv

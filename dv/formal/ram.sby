@@ -29,6 +29,9 @@ depth4: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_ram_equiv -G WIDTH=2 -G D
 depth3: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_ram_equiv -G WIDTH=2 -G DEPTH=3 agr_clock_gate.sv agr_ram.sv agr_fv_ram_equiv.sv
 prep -top agr_fv_ram_equiv
 flatten
+# the harness registers on i_step_clk advance at every formal time step
+select -set step w:i_step_clk %co:+[CLK] t:$dff %i
+formalff -clk2ff @step
 memory -nomap
 
 [files]
