@@ -15,7 +15,8 @@ FORMAL_PROOFS := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  tsq-prove tsq-prove_odd tsq-cover bank-data bank-reset ram-depth4 ram-depth3
 
 # the regression's set: the unbounded proofs and the bounded ones at depth 20,
-# longest first so that the side-by-side runs end close together
+# apart from the MAX_VLAN 2 control-character data at depth 40, longest first
+# so that the side-by-side runs end close together
 FORMAL_CI     := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_fields-egress_gap_vlan2 path_fields-ingress_gap_vlan2 \
                  path_ctrl-egress_bytes_vlan2 path_ctrl-ingress_bytes_vlan2 \
@@ -41,8 +42,8 @@ FORMAL_KIND_path_ctrl-egress_bytes  := bounded proof, depth 30, MAX_VLAN 0
 FORMAL_KIND_path_ctrl-ingress_bytes := bounded proof, depth 30, MAX_VLAN 0
 FORMAL_KIND_path_ctrl-egress_bytes_short   := bounded proof, depth 20, MAX_VLAN 0
 FORMAL_KIND_path_ctrl-ingress_bytes_short  := bounded proof, depth 20, MAX_VLAN 0
-FORMAL_KIND_path_ctrl-egress_bytes_vlan2   := bounded proof, depth 20, MAX_VLAN 2
-FORMAL_KIND_path_ctrl-ingress_bytes_vlan2  := bounded proof, depth 20, MAX_VLAN 2
+FORMAL_KIND_path_ctrl-egress_bytes_vlan2   := bounded proof, depth 40, MAX_VLAN 2
+FORMAL_KIND_path_ctrl-ingress_bytes_vlan2  := bounded proof, depth 40, MAX_VLAN 2
 FORMAL_KIND_path_fields-egress      := bounded proof, depth 30, MAX_VLAN 0
 FORMAL_KIND_path_fields-ingress     := bounded proof, depth 30, MAX_VLAN 0
 FORMAL_KIND_path_fields-egress_gap  := bounded proof, depth 30, MAX_VLAN 0

@@ -5,8 +5,9 @@
 # Control bits are proved unbounded. Control-character data and the early
 # bytes are checked to a bounded depth, with every frame ending in a
 # terminate (AGR_FV_MIN_GAP 0). The vlan2 tasks build the path at MAX_VLAN 2,
-# the default, and the others at MAX_VLAN 0. Gated banks are read as their
-# flip-flop model, which bank.sby proves equal to the wrapper.
+# the default, and run their bounded tasks to depth 40. The others build it at
+# MAX_VLAN 0. Gated banks are read as their flip-flop model, which bank.sby
+# proves equal to the wrapper.
 
 [tasks]
 egress               egress_v0 unbounded
@@ -17,14 +18,15 @@ egress_bytes         egress_bytes_v0 bounded full
 ingress_bytes        ingress_bytes_v0 bounded full
 egress_bytes_short   egress_bytes_v0 bounded short
 ingress_bytes_short  ingress_bytes_v0 bounded short
-egress_bytes_vlan2   egress_bytes_v2 bounded short
-ingress_bytes_vlan2  ingress_bytes_v2 bounded short
+egress_bytes_vlan2   egress_bytes_v2 bounded deep
+ingress_bytes_vlan2  ingress_bytes_v2 bounded deep
 
 [options]
 unbounded: mode prove
 bounded: mode bmc
 full: depth 30
 short: depth 20
+deep: depth 40
 
 [engines]
 unbounded: abc pdr
