@@ -97,14 +97,28 @@ figures are in the README.
      - Not built and not run. No layout of the design exists, so no routed slack, DRC or hold figure is
        known.
    * - Formal proofs
-     - make formal-ci proves the control characters and the fixed latency of agr_path unbounded in both
-       directions at MAX_VLAN 0, the bytes outside the declared fields to depth 20 (about 13 words), and
-       conservation and order of agr_tsq unbounded at two ports and depths 4 and 6. make formal takes the
-       path proofs to depth 30. On the final design the depth-30 proofs of the bytes outside the declared
-       fields were started and stopped unfinished. The proofs hold only for frames that end with a
-       terminate and not at MAX_VLAN 1 or 2. The queue proofs read a flip-flop model of the register file
-       in place of the latch array, and the ingress time arithmetic, the tag fields and the mailbox
-       crossing have no proof.
+     - make formal-ci proves in both directions that agr_path keeps every control character and its latency of
+       six cycles, without a bound, at MAX_VLAN 0 and at MAX_VLAN 2. It proves that no byte outside the
+       declared fields changes to depth 20 (about 13 words) at both settings, that the data of control
+       characters and the early bytes are kept to depth 20 at MAX_VLAN 0 and to depth 40 at MAX_VLAN 2, and
+       conservation and order of agr_tsq without a bound at two ports and depths 4 and 6. At MAX_VLAN 2 each
+       proof of the bytes outside the declared fields took 11 to 17 minutes in make formal-ci with two proofs
+       side by side, four to five times as long as at MAX_VLAN 0, so it stays at depth 20. make formal also
+       takes the MAX_VLAN 0 byte proofs to depth 30, and on the final design those of the bytes outside the
+       declared fields were started and stopped unfinished. The path proofs hold only for frames that end with
+       a terminate, and MAX_VLAN 1 has no proof. The ingress time arithmetic and the tag fields have no proof.
+   * - Flip-flop models in the proofs
+     - The proofs read a flip-flop model of agr_bank and of the latch array behind agr_ram. make formal-ci
+       proves each model equal to its RTL, latches and clock gates included, without a bound in a
+       multi-clock model: a 2-bit bank with and without reset, and 2-bit register files of 3 and 4 rows. The
+       inputs of both change only with the rising clock, a register-file row is compared once it has been
+       written, in the low phase that the next rising edge samples, and larger sizes are taken to repeat the
+       same argument bit by bit and row by row.
+   * - Mailbox crossing
+     - The mailbox checker asserts no loss, no duplicate and order at the ports of every agr_tsq_mailbox in
+       tb_agr_tsq, tb_agr_tsq_p1d8, tb_agr_tsq_p8d64 and the top-level tests (make test). It waives an entry
+       offered during a reset of either side or within 16 cycles after it, and an entry still open at a
+       reset. The crossing has no formal proof.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023 is proved equal to the product without a bound. Every other row of

@@ -78,8 +78,8 @@ below.
 | elab | Synthesis reads the whole design and fails on a latch outside the queue storage and its clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
 | coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test |
-| formal-ci | The unbounded proofs of the path and the queue and the bounded path proofs at depth 20 |
-| formal | Every proof, with the bounded path proofs at depth 30 (not in CI) |
+| formal-ci | The unbounded proofs of the path and the queue, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank and the latch register file equal their RTL |
+| formal | Every proof, with the bounded path proofs at MAX_VLAN 0 at depth 30 (not in CI) |
 | synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
 | synth-path | Synthesis of one egress path alone (not in CI) |
 
