@@ -102,11 +102,12 @@ figures are in the README.
        declared fields changes to depth 20 (about 13 words) at both settings, that the data of control
        characters and the early bytes are kept to depth 20 at MAX_VLAN 0 and to depth 40 at MAX_VLAN 2, and
        conservation and order of agr_tsq without a bound at two ports and depths 4 and 6. At MAX_VLAN 2 each
-       proof of the bytes outside the declared fields took 11 to 17 minutes in make formal-ci with two proofs
-       side by side, four to five times as long as at MAX_VLAN 0, so it stays at depth 20. make formal also
-       takes the MAX_VLAN 0 byte proofs to depth 30, and on the final design those of the bytes outside the
-       declared fields were started and stopped unfinished. The path proofs hold only for frames that end with
-       a terminate, and MAX_VLAN 1 has no proof. The ingress time arithmetic and the tag fields have no proof.
+       proof of the bytes outside the declared fields took 5 to 17 minutes in make formal-ci, depending on the
+       load of the machine, so it stays at depth 20. make formal-ci took 20 minutes with three proofs side by
+       side. make formal also takes the MAX_VLAN 0 byte proofs to depth 30, and on the final design those of
+       the bytes outside the declared fields were started and stopped unfinished. The path proofs hold only for
+       frames that end with a terminate, and MAX_VLAN 1 has no proof. The ingress time arithmetic and the tag
+       fields have no proof.
    * - Flip-flop models in the proofs
      - The proofs read a flip-flop model of agr_bank and of the latch array behind agr_ram. make formal-ci
        proves each model equal to its RTL, latches and clock gates included, without a bound in a
