@@ -18,7 +18,8 @@ cases of section 3. Nothing in that second reading was run, so each of its cases
 an assertion or a rule in the specification.
 
 Severity is serious when the fault corrupts time or data, hangs the block or misses a target, and minor
-otherwise. "Planned" in the last column means that the covering test is not written yet.
+otherwise. The last column names the test or run that covers each case. Where no test of make test covers
+it, the column says so and names the run that showed the case.
 
 First review
 ============
@@ -211,7 +212,9 @@ The cases of the second reading are listed below.
      - The intake serves mailboxes before egress and event entries, and each acknowledge is launched two
        cycles before its data is taken. The core side now copies a mailbox entry into a core register as
        soon as it sees the request and acknowledges at once.
-     - top-level tsq_line_rate, tb_agr_tsq (an entry behind a waiting mailbox)
+     - top-level tsq_line_rate, tb_agr_tsq (an entry behind a waiting mailbox), and the mailbox checker
+       (no loss, no duplicate, order) in tb_agr_tsq, tb_agr_tsq_p1d8, tb_agr_tsq_p8d64 and every
+       top-level test
 
 Review of the path redesign for area
 ====================================
@@ -323,7 +326,8 @@ fcs. The findings are listed below.
        queue section is printed twice.
      - Minor
      - The blocks are resolved to one text.
-     - none (the documents have no check for merge markers)
+     - No test of make test, because the documents have no check for merge markers. A search of doc/
+       and the README for merge markers finds none.
 
 Review of the area change
 =========================
