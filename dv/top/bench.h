@@ -422,6 +422,7 @@ struct Parsed {
 };
 Parsed parse_frame(const std::vector<uint8_t>& bytes);
 uint16_t udp4_checksum(const std::vector<uint8_t>& frame);  // computed value, field taken as zero
+void tune_checksum_pad(std::vector<uint8_t>& bytes, uint64_t new_corr);  // updated checksum computes to zero
 
 std::string hex_word(const Word& word);
 uint32_t pack_actions(const agr_model::Action actions[4]);

@@ -394,26 +394,7 @@ void test_udp_checksums(Bench& b) {
             const uint64_t hint = b.hint_of(state, state.cycle + ahead + LATENCY + 1, self.lane4 == 1);
             uint64_t old_corr = 0;
             for (int k = 0; k < 8; ++k) old_corr = (old_corr << 8) | bytes[parsed.ptp_off + 8 + k];
-            const uint64_t new_corr = old_corr + residence + latency + hint;
-
-            const size_t pad = bytes.size() - 4 - 2;
-            std::vector<uint8_t> edited(bytes.begin(), bytes.end() - 4);
-            for (int k = 0; k < 8; ++k) {
-              edited[parsed.ptp_off + 8 + k] = static_cast<uint8_t>(new_corr >> (56 - 8 * k));
-            }
-            edited[pad] = edited[pad + 1] = 0;
-            const uint16_t sum = static_cast<uint16_t>(~udp4_checksum(edited));
-            const uint16_t word = static_cast<uint16_t>(0xFFFF - sum);
-            bytes[pad] = static_cast<uint8_t>(word >> 8);
-            bytes[pad + 1] = static_cast<uint8_t>(word);
-            std::vector<uint8_t> body(bytes.begin(), bytes.end() - 4);
-            uint16_t checksum = udp4_checksum(body);
-            if (checksum == 0) checksum = 0xFFFF;
-            bytes[parsed.csum_off] = static_cast<uint8_t>(checksum >> 8);
-            bytes[parsed.csum_off + 1] = static_cast<uint8_t>(checksum);
-            body.assign(bytes.begin(), bytes.end() - 4);
-            const uint32_t crc = static_cast<uint32_t>(crc32(0L, body.data(), static_cast<uInt>(body.size())));
-            for (int k = 0; k < 4; ++k) bytes[body.size() + k] = static_cast<uint8_t>(crc >> (8 * k));
+            tune_checksum_pad(bytes, old_corr + residence + latency + hint);
           };
         }
         b.send(false, port, send);

@@ -1,8 +1,6 @@
 // ============================================================================
 // tests_cover.cpp: tests for cover points the other tests leave open
 // ============================================================================
-#include <zlib.h>
-
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -37,12 +35,6 @@ void commit_every_port(Bench& b, const Settings& tx, const Settings& rx) {
 
 uint16_t get16(const std::vector<uint8_t>& bytes, size_t offset) {
   return static_cast<uint16_t>((bytes[offset] << 8) | bytes[offset + 1]);
-}
-
-void refresh_fcs(std::vector<uint8_t>& bytes) {
-  const size_t body = bytes.size() - 4;
-  const uint32_t crc = static_cast<uint32_t>(crc32(0L, bytes.data(), static_cast<uInt>(body)));
-  for (int k = 0; k < 4; ++k) bytes[body + k] = static_cast<uint8_t>(crc >> (8 * k));
 }
 
 // frame byte of the UDP/IPv6 trailer, or -1 when the frame has none
@@ -90,27 +82,7 @@ void test_ingress_udp_checksums(Bench& b) {
           const Parsed parsed = parse_frame(bytes);
           uint64_t old_corr = 0;
           for (int k = 0; k < 8; ++k) old_corr = (old_corr << 8) | bytes[parsed.ptp_off + 8 + k];
-          const uint64_t new_corr = old_corr + static_cast<uint64_t>(static_cast<int64_t>(ASYM));
-
-          // padding word that makes the updated sum all ones
-          const size_t pad = bytes.size() - 4 - 2;
-          std::vector<uint8_t> edited(bytes.begin(), bytes.end() - 4);
-          for (int k = 0; k < 8; ++k) {
-            edited[parsed.ptp_off + 8 + k] = static_cast<uint8_t>(new_corr >> (56 - 8 * k));
-          }
-          edited[pad] = edited[pad + 1] = 0;
-          const uint16_t sum = static_cast<uint16_t>(~udp4_checksum(edited));
-          const uint16_t word = static_cast<uint16_t>(0xFFFF - sum);
-          bytes[pad] = static_cast<uint8_t>(word >> 8);
-          bytes[pad + 1] = static_cast<uint8_t>(word);
-
-          // valid received checksum and FCS
-          std::vector<uint8_t> body(bytes.begin(), bytes.end() - 4);
-          uint16_t checksum = udp4_checksum(body);
-          if (checksum == 0) checksum = 0xFFFF;
-          bytes[parsed.csum_off] = static_cast<uint8_t>(checksum >> 8);
-          bytes[parsed.csum_off + 1] = static_cast<uint8_t>(checksum);
-          refresh_fcs(bytes);
+          tune_checksum_pad(bytes, old_corr + static_cast<uint64_t>(static_cast<int64_t>(ASYM)));
           send.frame.name = "udp4_csum_target_sync";
         }
         b.send(true, port, send);
