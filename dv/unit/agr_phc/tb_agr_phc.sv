@@ -1323,6 +1323,32 @@ module tb_agr_phc;
     idle(1);
   endtask
 
+  // read of an event register in the access cycle
+  task automatic event_read_check(input logic [11:0] addr, input logic [31:0] expected);
+    ev_req.wr = 1'b0;
+    ev_req.rd = 1'b1;
+    ev_req.addr = addr;
+    ev_req.wdata = '0;
+    #1;
+    if (ev_err !== 1'b0 || ev_rdata !== expected) begin
+      fail($sformatf("event read %03h gave %08h err %b, expected %08h", addr, ev_rdata, ev_err,
+                     expected));
+    end
+    idle(1);
+  endtask
+
+  // The event unit's first and last words read back what was written, so
+  // the shared decode serves both ends of its word range.
+  task automatic test_event_read_back();
+    event_write(12'h1C0, 32'h0000_1234);
+    event_read_check(12'h1C0, 32'h0000_1234);
+    event_write(12'h1C4, 32'h89AB_CDEF);
+    event_read_check(12'h1C4, 32'h89AB_CDEF);
+    event_write(12'h1C0, 32'h0000_0000);
+    event_read_check(12'h1C0, 32'h0000_0000);
+    event_write(12'h1C4, 32'h0000_0000);
+  endtask
+
   // An input change at a point within the current cycle, 2 to 9 tenths of
   // the clock period after its edge.
   task automatic event_change(input int tenths);
@@ -1554,6 +1580,7 @@ module tb_agr_phc;
     test_increment_bounds();
     phase = "event_ends";
     test_event_ends();
+    test_event_read_back();
     phase = "residence_carries";
     test_residence_carries();
     phase = "reset_in_traffic";
