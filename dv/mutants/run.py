@@ -106,6 +106,10 @@ def run_proof(root, row, options):
     for path in sources:
         path.write_text(pattern.sub(r"gate_\1", path.read_text(encoding="utf-8")), encoding="utf-8")
 
+    # and the mutant's banks get a model of their own under the prefix
+    (work / "gate" / BANK_MODEL.name).write_text(
+        pattern.sub(r"gate_\1", BANK_MODEL.read_text(encoding="utf-8")), encoding="utf-8")
+
     command = shlex.split(options.sby) + ["-f", script.name]
     with open(root / "build" / "proof.log", "w", encoding="utf-8") as log:
         try:

@@ -23,7 +23,7 @@ path_egress: smtbmc yices
 path_ingress: smtbmc yices
 
 [script]
-csum: read_slang -D SYNTHESIS --top M023_csum_miter gold/agr_pkg.sv gold/agr_csum.sv gate/agr_csum.sv M023_csum_miter.sv
+csum: read_slang -D SYNTHESIS --top M023_csum_miter gold/agr_pkg.sv agr_fv_bank_model.sv gold/agr_csum.sv gate/agr_fv_bank_model.sv gate/agr_csum.sv M023_csum_miter.sv
 path_egress: read_slang -D SYNTHESIS --top M023_path_reset -G INGRESS=0 -G MAX_VLAN=2 gold/agr_pkg.sv gold/agr_gmii.sv gold/agr_parse.sv gold/agr_tscalc.sv gold/agr_csum.sv gold/agr_fcs.sv agr_fv_bank_model.sv gold/agr_place.sv gold/agr_edit.sv gold/agr_path.sv M023_path_reset.sv
 path_ingress: read_slang -D SYNTHESIS --top M023_path_reset -G INGRESS=1 -G MAX_VLAN=2 gold/agr_pkg.sv gold/agr_gmii.sv gold/agr_parse.sv gold/agr_tscalc.sv gold/agr_csum.sv gold/agr_fcs.sv agr_fv_bank_model.sv gold/agr_place.sv gold/agr_edit.sv gold/agr_path.sv M023_path_reset.sv
 csum: prep -top M023_csum_miter
@@ -47,5 +47,6 @@ gold/agr_place.sv gold/agr_place.sv
 gold/agr_edit.sv gold/agr_edit.sv
 gold/agr_path.sv gold/agr_path.sv
 gate/agr_csum.sv gate/agr_csum.sv
+gate/agr_fv_bank_model.sv gate/agr_fv_bank_model.sv
 M023_csum_miter.sv
 M023_path_reset.sv
