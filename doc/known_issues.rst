@@ -1,5 +1,5 @@
 .. ============================================================================
-.. known_issues.rst: open deviations, missing features and failing tests
+.. known_issues.rst: open deviations, missed targets and limits of checks
 .. ============================================================================
 
 ##############
@@ -27,128 +27,127 @@ The deviations below are part of the design and are stated in the interface spec
        the insert
      - The checksum leaves first and cannot be taken back. Only a frame that already carries a control
        character or ends early is affected.
-   * - A follower reports lock with a stale time for a few receive cycles after its clock resumes from a
-       stop (up to four) and after the core reset is asserted (up to three)
-     - The stop or the reset is seen only through synchronizers. A frame that starts in those cycles gets a
-       wrong ingress time while the time is valid.
+   * - A UDP/IPv6 frame whose trailer is cut by a control character leaves with its UDP checksum wrong by
+       the edits made before the trailer
+     - The trailer is the last field written, so earlier edits have left when the control character is
+       seen. The frame already carries a control character, and its FCS status is kept.
    * - A commit dropped after its request crossed into a stopped receive clock can show its late copy as
        valid for one receive cycle
      - The port copies the shadow at the first receive edge after the clock resumes, with whatever it then
        holds. When the port's settings were valid before, the invalid level raised by the drop is seen one
-       receive cycle later, so a frame that starts in that cycle uses the late copy, and the follower runs
-       on its follower values for that cycle. Closing the window needs a second copy of the settings or a
-       cycle without valid settings at every commit.
+       receive cycle later, so an ingress frame sampled in that cycle uses settings that were never committed
+       to the port, and the follower runs on the late follower values for that cycle. Closing the window needs
+       a second copy of the settings in every port (about 126 flip-flops each) or a cycle without valid
+       settings at every commit. This is a data corruption window for a frame, open only after software
+       commits to a port whose receive clock has stopped.
    * - At receive-clock offsets close to zero the ingress time has a static error of up to ±1.28 ns
      - The compare cannot see where the receive edge falls within a core cycle, and without drift that phase
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from
        20 ppm on.
 
-Targets and checks not yet met
-==============================
+Targets not met
+===============
 
-The targets and checks below have not been met or not yet run. The budget per block and its measured
-figures are in the README.
+The targets below are missed. The budget per block and its measured figures are in the README, and every
+figure here comes from the make target named with it.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Item
+   * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed after two attempts at the path. make synth reports 74,151 cells. The eight paths take 51,761,
-       the queue with its mailboxes 7,125, the four followers 5,190, agr_phc 3,978, agr_regs with the four
-       agr_rxcfg 4,415 and agr_event 1,270. The first attempt split agr_edit, accumulated the time operands,
-       gave the FCS unit one data matrix and the checksum unit one shared sum (one egress path from 8,836
-       to 6,921 cells in make synth-path). The second found no further saving that kept the behaviour and
-       the timing. The queue storage became a latch array (3,574 cells fewer). The time operands, the
-       descriptor fields and the checksum sum of the path now load through clock-gated data banks (one
-       egress path at 6,753 cells in make synth-path).
+     - Missed. make synth reports 70,646 cells. Two earlier attempts at the path split agr_edit, built the
+       time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
+       made the queue storage a latch array. This attempt clocked every register group that loads on a
+       condition through a gated bank (agr_bank), moved the event counters into a latch array, took the
+       follower settings through the commit handshake and shared the register decode of agr_phc and
+       agr_event (75,880 to 69,867 cells). The timing repairs that followed added about 780 cells. A gated
+       bank saves one cell per bit, because the inverter behind the flip-flop's inverted output stays, and a
+       bank with reset saves none, so gating could not close the gap. The eight paths take 51,572 cells
+       against their budget of 40,000.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,466 flip-flops and, apart from them, 2,048 latches of the queue
-       storage and 84 latches of the clock gates of the paths. The eight paths hold 7,157 (3,488 of them
-       the delay lines and their fill flags), the followers 912, agr_regs and agr_rxcfg 1,296, agr_phc 655,
-       the queue 596 and its mailboxes 556.
+     - Missed. make synth reports 11,169 flip-flops and, apart from them, 2,597 latches (2,048 of the queue
+       storage, 384 of the counter storage and 165 of clock gates). The eight paths hold 7,367, of which
+       3,488 are the delay lines and their fill flags. Gating removes no flip-flop, and the timing repair of
+       the editor added 26 flip-flops per path.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed. The synthesis tool's layout estimate meets the clock with 25 ps to spare, on the read of
-       the queue's latch array into o_prdata, which gets half a cycle. By ideal clocks before repair the
-       worst endpoint is at -251 ps, in the correctionField sum of an egress path into R6. In the same run
-       the input word of an egress path reaches R6 132 ps late, through the editor's check of frame byte
-       63 and the FCS fold. A path built alone (make synth-path) is 29 ps short in the correctionField sum
-       into R6, and the flip-flops of its checksum, parser and FCS units have 221 ps or more to spare. No
-       layout has been run, so the slow and fast corners after routing are not known, and hold at the
-       latch array and at the clock gates is not timed.
+     - Missed after two attempts. By ideal clocks before repair the worst endpoint is at -67 ps, on the
+       word into R6 of a path, through the editor's check of frame byte 63, its lane masks and the FCS fold.
+       Seven other path groups were repaired (agr_tscalc, agr_parse, agr_csum, agr_phc, agr_tfollow,
+       agr_place, agr_regs). The synthesis tool's estimate of the layout misses the clock by 16 ps on the read
+       of the queue's latch array into o_prdata, which gets half a cycle. The layout of the one-port build
+       meets the clock at both corners (section 3).
    * - Budgets of the blocks (make synth, table in the README)
-     - The path (5,000 cells and 682 flip-flops each), the queue with its mailboxes, the followers (1,000
-       cells and 120 flip-flops each), agr_phc, agr_regs with agr_rxcfg and the flip-flops of agr_event
-       are over their budgets. Within one path the time operands hold 205 flip-flops on egress (make
-       synth-path) and 167 on ingress (make synth TOP=agr_path SDC=syn/agr_path.sdc SYNTH_PARAMS=INGRESS=1
-       with the SYNTH_BLOCKS of synth-path), where the ingress copy of the new correctionField (64) is
-       kept because the next frame's sample can overwrite the operand before a UDP correction has left
-       R5. Within a follower the counter (64), the coarse synchronizer (36) and the loop and lock
-       registers remain after its second pass (1,229 cells and 228 flip-flops in make synth
-       TOP=agr_tfollow SDC=syn/agr_tfollow.sdc SYNTH_BLOCKS=agr_tfollow).
+     - The path, the queue with its mailboxes, the followers and agr_phc are over their cell budgets, and
+       every block but agr_regs with agr_rxcfg is over its flip-flop budget.
+
+Limits of the checks
+====================
+
+The checks below are narrower than their names suggest, or were not run in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Limit
+   * - Layout (make pnr)
+     - The one-port build is laid out, not the default build, as the README states. The worst setup slack
+       prints as -0.00 ps at both corners. That figure is the clock-gate latches of the queue's register
+       file, which borrow time from the open phase and report zero slack by construction, with no negative
+       total. The worst flip-flop path has about 144 ps to spare at the slow corner. The hold slack at the
+       fast corner is only a few picoseconds, on a clock-gate enable of the latch array.
+   * - Equivalence of the routed netlist (make lec)
+     - Proved in the checker's mode that lets registers move, with the control rule off because the design
+       has several clocks, so glitches and crossings are unchecked. A copy of the routed netlist with one
+       XOR gate changed to XNOR ran 16 minutes without an answer, which fails the target but shows no
+       counterexample.
+   * - Gate-level runs (make gls, make gls-x)
+     - Two top-level tests run on the default build's synthesized netlist, with no timing. The routed
+       netlist is not simulated.
+   * - Formal proofs (make formal-ci, make formal)
+     - The control characters and the fixed latency of agr_path are proved without a bound at MAX_VLAN 0
+       and 2. The bytes outside the declared fields are proved to depth 20 (about 13 words) at both settings,
+       and the data of control characters and the early bytes to depth 20 at MAX_VLAN 0 and 40 at MAX_VLAN 2.
+       The proofs hold only for frames that end with a terminate, and MAX_VLAN 1 has none. The ingress time
+       arithmetic, the tag fields and the mailbox crossing have no proof. make formal also runs the MAX_VLAN
+       0 byte proofs to depth 30, which did not finish on the final design.
+   * - Flip-flop models in the proofs
+     - The proofs read flip-flop models of agr_bank and of the latch array behind agr_ram. make formal-ci
+       proves each model equal to its RTL, latches and clock gates included, without a bound, for a 2-bit
+       bank with and without reset and for 2-bit register files of 3 and 4 rows, with inputs that change
+       only after a rising edge. Larger sizes rest on the same argument repeated bit by bit and row by row.
+   * - Mailbox crossing
+     - The mailbox checker asserts no loss, no duplicate and order at the ports of every agr_tsq_mailbox in
+       the queue testbenches and every top-level test. It waives an entry offered during a reset of either
+       side or within 16 cycles after it. A multi-clock proof of the crossing did not finish in 20 minutes.
+   * - Counter read latency
+     - tb_agr_regs and tb_agr_regs_p8 check the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles.
+       The top-level tests read the counters only after the traffic has settled, so none of them checks
+       the bounds.
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
-     - Met as a signed mean (at most 0.12 ns in make test, tests time_accuracy_a, time_accuracy_b and
-       time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. Below 20 ppm
-       the error has a static part of up to ±1.28 ns (deviations above). The tests run at the reset gains
-       only, and do not bound the ingress time after an increment or follower setting write, for which
-       the specification gives no bound.
+     - Met as a signed mean (at most 0.12 ns, tests time_accuracy_a, time_accuracy_b and
+       time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. The tests run at
+       the reset gains only.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
        count. A larger TF_LOCK_BOUND is needed with slower gains.
-   * - Follower settings committed while locked
-     - tb_agr_tfollow changes the settings of a locked follower at a receive edge, as a commit does, and
-       checks that it stays locked and within the error bound. No top-level test commits new follower
-       settings, so the path from a TF_GAIN write through the commit to a running follower is checked only
-       by the unit testbenches of agr_regs and agr_tfollow, each on its own side.
-   * - Cover points of a test plan (make coverage)
-     - make coverage measures 98.1% of lines and 98.2% of branches of rtl/ (Verilator's line coverage,
-       which counts blocks and branch arms) with no exclusion, against 90%. The project has no written
-       test plan with cover points, so none are counted.
-   * - make pnr, gate-level simulation and the equivalence check of a netlist
-     - Not built and not run. No layout of the design exists, so no routed slack, DRC or hold figure is
-       known.
-   * - Formal proofs
-     - make formal-ci proves the control characters and the fixed latency of agr_path unbounded in both
-       directions at MAX_VLAN 0, the bytes outside the declared fields to depth 20 (about 13 words), and
-       conservation and order of agr_tsq unbounded at two ports and depths 4 and 6. make formal takes the
-       path proofs to depth 30. On the final design the depth-30 proofs of the bytes outside the declared
-       fields were started and stopped unfinished. The proofs hold only for frames that end with a
-       terminate and not at MAX_VLAN 1 or 2. The queue proofs read a flip-flop model of the register file
-       in place of the latch array, and the ingress time arithmetic, the tag fields and the mailbox
-       crossing have no proof. The path proofs do not elaborate at present, because the units of the path
-       hold agr_bank instances and the proof scripts read no flip-flop model of agr_bank.
-   * - Counter read latency at the top level
-     - tb_agr_regs checks the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles at four and eight
-       ports. The top-level tests read the counters only after the traffic has settled, so none of them
-       checks the bounds.
+   * - Late lanes of the FCS unit
+     - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1 from
+       the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a word
+       without FCS bytes, which agr_fcs asserts in simulation only.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
-       uses both waivers. M023 was proved equal to the product without a bound. Its proof no longer
-       elaborates, because agr_csum now holds an agr_bank instance and the proof reads no model of it, so
-       make mutants counts M023 as failed. The other rows of agr_csum, agr_parse and agr_tscalc are caught
-       by their tests after the banks (dv/mutants/run.py with their ids), and every other row of
-       dv/mutants/mutants.csv was caught by its test in the last full run of make mutants.
-   * - Late lanes of the FCS unit
-     - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1
-       from the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a
-       word without FCS bytes, which agr_fcs asserts in simulation only.
-   * - A UDP/IPv6 trailer at line offsets 2042 to 2046 makes the frame count as errored
-     - The trailer and the FCS are written correctly, but the word index saturates at 255, so the trailer
-       check runs again on the FCS word and fails on the idles after the terminate. The frame is counted
-       errored instead of edited and offers no queue entry. Found by the review of the path redesign and
-       not fixed. top.tsq_udp6_long shows it (failing tests below).
-   * - tb_agr_path fails at seeds 21, 22, 32 and 51
-     - Those seeds put an error character on domainNumber, which cuts no field. The testbench's reference
-       expects the domain byte from before the error, and the path reports 0xFE from the line. The tag
-       rule that takes the data bits of domainNumber and sequenceId whatever their control bits makes the
-       path right, and top.tsq_tag_domain checks it at the top level. make test runs seed 1 only.
-   * - The event unit's rules assume an increment from 1 ns to 4 ns
-     - Below about 0.33 ns a capture could read 10^9 ns. The increment register allows smaller values, and
-       top.event_increment_zero, which expects a write with NS = 0 to be refused, fails (failing tests
-       below).
+       uses both waivers. M023 is proved equal to the product without a bound.
+   * - Two area changes of agr_phc
+     - The rate-write compare and the seconds sum of agr_phc were changed for area and rest on tb_agr_phc
+       and its assertions. The equivalence checker could not settle the rate-write change either way.
 
 Failing tests
-======
+=============
+
+No test of make test fails. dv/known_failures.txt lists none.

@@ -56,7 +56,8 @@ doc/known_issues.rst lists every open deviation, missed target and known test fa
 | Document | Contents |
 | --- | --- |
 | doc/interface.rst | Ports, timing, frame rules, time arithmetic, followers, queue, event unit and register map |
-| doc/design_review.rst | Faults found in the plan and in the path redesign, their fixes and the tests that cover them |
+| doc/design_review.rst | Faults found in the plan, in the path redesign and in the area change, their fixes and the tests that cover them |
+| doc/verification_plan.rst | Features with their tests and the cover points that make coverage counts |
 | doc/known_issues.rst | Deviations, missed targets, checks not run and failing tests |
 | tools/README.rst | The team tools, their versions and which one runs each step |
 
@@ -77,7 +78,7 @@ below.
 | test | Unit testbenches in the simulator, the register header check, the model self-test and the top-level tests (also at NUM_PORTS 1 and 8, MAX_VLAN 0 and 1, TSQ_DEPTH 8 and 64) |
 | elab | Synthesis reads the whole design and fails on a latch outside the latch register files and the clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
-| coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test |
+| coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test, and the cover points of the verification plan, each of which must be hit |
 | formal-ci | The unbounded proofs of the path and the queue, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank and the latch register file equal their RTL |
 | formal | Every proof, with the bounded path proofs at MAX_VLAN 0 at depth 30 (not in CI) |
 | synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
