@@ -4,23 +4,27 @@
 module agr_fcs
   import agr_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  gmii_word_t       i_old,
-    // the terminate lanes 0..3 of R4 only
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  gmii_word_t              i_old,
+    input  gmii_word_t              i_next,
+    // the terminate lanes 0..3 of R3 only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gmii_word_t       i_next,
+    input  gmii_word_t              i_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gmii_word_t       i_edit,
+    input  gmii_word_t              i_edit,
+    // new bytes of the FCS word, without the late byte-63 decision
+    input  logic       [DATA_W-1:0] i_fold_data,
+    input  logic       [ LANES-1:0] i_fold_lanes,
     // the edited lanes are read by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [7:0] i_edit_mask,
-    // only the data lanes 2..7 of R6 are read
-    input  gmii_word_t       i_last,
+    input  logic       [ LANES-1:0] i_edit_mask,
+    // only the data lanes of R6 are read
+    input  gmii_word_t              i_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             i_sof,
-    input  logic             i_force_error,
-    output gmii_word_t       o_word
+    input  logic                    i_sof,
+    input  logic                    i_force_error,
+    output gmii_word_t              o_word
 );
 
   // ==========================================================================
@@ -35,10 +39,6 @@ module agr_fcs
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [$clog2(LANES)-1:0] lane_t;
   typedef crc_t [CRC_W-1:0] rows_t;
-
-  // Lanes 0 and 1 always carry their new byte into this unit. The lanes above
-  // may take it behind the unit, on the way to R6 (the L2 correction sum).
-  localparam lanes_t LATE_LANES = 8'b1111_1100;
 
   // zero-byte advance
   function automatic crc_t crc_shift(crc_t state, int count);
@@ -80,8 +80,12 @@ module agr_fcs
   // ==========================================================================
   // Frame end
   // ==========================================================================
-  lanes_t term_old;
-  lanes_t term_next;
+  lanes_t                 term_old;
+  logic   [FCS_BYTES-1:0] term_next;
+  lanes_t                 term_r4;
+  logic   [FCS_BYTES-1:0] term_r3;
+  lanes_t                 term_old_r;
+  logic   [FCS_BYTES-1:0] term_next_r;
   lanes_t term_first;
   logic [1:0] term_lane;
   lane_t head_bytes;
@@ -97,17 +101,30 @@ module agr_fcs
   logic tail_error_nxt;
   logic sof_r;
 
+  // The terminates are found a word ahead, on R4 and R3, so the fold and its
+  // lane settle early in the cycle. The copies carry no reset. Until the line
+  // has filled, R5 holds idles and no frame is open, so they are not read.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      term_old[lane]  = i_old.ctrl[lane] && i_old.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
-      term_next[lane] = i_next.ctrl[lane] && i_next.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
+      term_r4[lane] = i_next.ctrl[lane] && i_next.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
+    end
+    for (int lane = 0; lane < FCS_BYTES; lane++) begin
+      term_r3[lane] = i_ahead.ctrl[lane] && i_ahead.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    term_old_r  <= term_r4;
+    term_next_r <= term_r3;
+  end
+
+  assign term_old  = term_old_r;
+  assign term_next = term_next_r;
 
   // The FCS starts in this word when the terminate is in lanes 4..7 here or in lanes 0..3 of
   // the next word.
   assign fold_high = open_r && !i_sof && term_old[3:0] == '0 && term_old[7:4] != '0;
-  assign fold_low = open_r && !i_sof && term_old == '0 && term_next[3:0] != '0;
+  assign fold_low = open_r && !i_sof && term_old == '0 && term_next != '0;
   assign fold = fold_high || fold_low;
 
   always_comb begin
@@ -127,27 +144,28 @@ module agr_fcs
   // ==========================================================================
   // Edit pattern
   // ==========================================================================
-  // Outside the FCS word the late lanes enter with their old bytes, and R6
-  // brings their new bytes a cycle later. Unedited late lanes cancel, so no
-  // mask is needed. The FCS word takes every new byte here, since only
-  // register bytes share a word with the FCS.
-  logic [DATA_W-1:0] taken_bits;
+  // Outside the FCS word every lane enters with its old byte, and R6 brings
+  // the new bytes a cycle later. Unedited lanes cancel, so no mask is needed.
+  // The FCS word takes its new bytes here from the editor's early copy, which
+  // leaves out the late byte-63 decision to keep the entering word off the
+  // fold. Only register bytes share a word with the FCS, long after byte 63.
+  logic [DATA_W-1:0] fold_bits;
+  logic [DATA_W-1:0] fold_word;
   logic [DATA_W-1:0] pattern;
-  logic [DATA_W-1:0] late_bits;
   crc_t              late_low;
   crc_t              late_high;
 
-  assign taken_bits = lane_bits(fold ? '1 : ~LATE_LANES);
-  assign pattern    = i_old.data ^ (i_edit.data & taken_bits);
-  assign late_bits  = i_last.data & lane_bits(LATE_LANES);
-  assign late_low   = late_bits[CRC_W-1:0];
-  assign late_high  = late_bits[DATA_W-1:CRC_W];
+  assign fold_bits = lane_bits(i_fold_lanes);
+  assign fold_word = (i_old.data & ~fold_bits) | (i_fold_data & fold_bits);
+  assign pattern   = fold ? i_old.data ^ fold_word : i_old.data;
+  assign late_low  = i_last.data[CRC_W-1:0];
+  assign late_high = i_last.data[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // Accumulator
   // ==========================================================================
   // The register holds the state through the last word one four-byte advance
-  // short, without the new late bytes of that word. It counts as zero in the
+  // short, without the new bytes of that word. It counts as zero in the
   // cycle after a start word.
   crc_t crc_r;
   crc_t crc_nxt;
@@ -254,13 +272,13 @@ module agr_fcs
   assert property (i_edit.ctrl == i_old.ctrl);
   assert property (((i_edit.data ^ i_old.data) & ~edit_bits) == '0);
 
-  // R6 holds the word built here, except on edited late lanes
+  // R6 holds the word built here, except on edited lanes
   assert property ($past(
       i_rst_n
   ) |-> ((i_last.data ^ $past(
       o_word.data
   )) & ~lane_bits(
-      $past(i_edit_mask) & LATE_LANES
+      $past(i_edit_mask)
   )) == '0);
 
   // An edited lane may take its new byte behind this unit, on its way to R6.
@@ -273,9 +291,23 @@ module agr_fcs
       flip_bits | (i_edit.data ^ i_old.data)
   )) == '0);
 
+  // the early copy matches the edit word in the FCS word
+  assert property (fold |-> fold_word == i_edit.data);
+
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~data_lanes) == '0);
   assert property (tail_r |-> i_edit_mask == '0);
+
+  // terminates found a word ahead
+  lanes_t term_r5;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      term_r5[lane] = i_old.ctrl[lane] && i_old.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
+    end
+  end
+
+  assert property (open_r |-> term_old == term_r5 && term_next == term_r4[FCS_BYTES-1:0]);
 
   // tail terminate in lanes 1..3
   assert property (tail_r |-> term_old[3:1] != '0 && !term_old[0]);

@@ -210,20 +210,22 @@ module agr_path
   // ==========================================================================
   // Editor
   // ==========================================================================
-  frame_desc_t        csum_desc;
-  logic               corr_en;
-  logic               flags_clr;
-  logic               origin_en;
-  logic               cancel;
-  logic               csum_write;
-  logic        [15:0] csum_value;
-  gmii_word_t         edit_word;
-  logic        [ 7:0] edit_mask;
-  logic               force_error;
+  frame_desc_t              csum_desc;
+  logic                     corr_en;
+  logic                     flags_clr;
+  logic                     origin_en;
+  logic                     cancel;
+  logic                     csum_write;
+  logic        [      15:0] csum_value;
+  gmii_word_t               edit_word;
+  logic        [ LANES-1:0] edit_mask;
+  logic        [DATA_W-1:0] fold_data;
+  logic        [ LANES-1:0] fold_lanes;
+  logic                     force_error;
   // read by the ingress checks and the testbench only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               corr_write;
-  logic               lead_superseded;
+  logic                     corr_write;
+  logic                     lead_superseded;
   /* verilator lint_on UNUSEDSIGNAL */
 
   agr_edit #(
@@ -263,6 +265,8 @@ module agr_path
       .i_csum_value     (csum_value),
       .o_edit           (edit_word),
       .o_edit_mask      (edit_mask),
+      .o_fold_data      (fold_data),
+      .o_fold_lanes     (fold_lanes),
       .o_direct         (direct),
       .o_direct_mask    (direct_mask),
       .o_force_error    (force_error),
@@ -302,8 +306,11 @@ module agr_path
       .i_rst_n      (i_rst_n),
       .i_old        (line[5]),
       .i_next       (line[4]),
+      .i_ahead      (line[3]),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
+      .i_fold_data  (fold_data),
+      .i_fold_lanes (fold_lanes),
       .i_last       (line[DEPTH]),
       .i_sof        (out_sof),
       .i_force_error(force_error),

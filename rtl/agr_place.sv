@@ -18,6 +18,7 @@ module agr_place
     input  logic                     i_open,
     input  logic                     i_long,
     input  logic        [ LANES-1:0] i_long_lanes,
+    input  logic                     i_long_base,
     input  logic                     i_corr_en,
     input  logic                     i_insert_en,
     // field values
@@ -29,6 +30,8 @@ module agr_place
     // edit word
     output gmii_word_t               o_edit,
     output logic        [ LANES-1:0] o_edit_mask,
+    output logic        [DATA_W-1:0] o_fold_data,
+    output logic        [ LANES-1:0] o_fold_lanes,
     output logic        [DATA_W-1:0] o_direct,
     output logic        [ LANES-1:0] o_direct_mask,
     // frame status
@@ -103,7 +106,8 @@ module agr_place
   logic        class_udp;
   logic        class_ipv6;
   logic        csum_lead;
-  logic  [2:0] csum_lane;
+  // kept apart from the checksum unit's copy, whose fan-out it would share
+  (* keep *)logic [2:0] csum_lane;
 
   assign lead_desc      = i_desc;
   assign lead_long      = i_long;
@@ -146,6 +150,7 @@ module agr_place
   logic        hdr_upper;
   logic        upper_r;
   (* keep *)logic upper_mask_r;
+  (* keep *)logic upper_data_r;
   widx_t       rel_next;
   widx_t       widx_next;
   widx_t       flags_word;
@@ -194,6 +199,7 @@ module agr_place
   always_ff @(posedge i_clk) begin
     upper_r          <= hdr_upper;
     upper_mask_r     <= hdr_upper;
+    upper_data_r     <= hdr_upper;
     at_check_r       <= step && (rel_next == check_word);
     at_flags_r       <= step && (rel_next == flags_word);
     at_corr_r        <= step && (rel_next == corr_word);
@@ -212,12 +218,13 @@ module agr_place
   end
 
   assign flags_lane  = field_lane(upper_r, PTP_FLAGS);
-  assign corr_lane   = field_lane(upper_r, PTP_CORR);
-  assign origin_lane = field_lane(upper_r, PTP_ORIGIN);
+  assign corr_lane   = field_lane(upper_data_r, PTP_CORR);
+  assign origin_lane = field_lane(upper_data_r, PTP_ORIGIN);
 
-  // The header lane is kept twice. The copy above steers the new bytes, and
-  // this one the checks and the lane masks, so neither carries the fan-out
-  // of the other ahead of the FCS fold.
+  // The header lane is kept three times. The copies above steer the flags
+  // byte and the byte shifts of the field values, and this one the checks and
+  // the lane masks, so none carries the fan-out of another ahead of the FCS
+  // fold.
   assign flags_mask_lane  = field_lane(upper_mask_r, PTP_FLAGS);
   assign corr_mask_lane   = field_lane(upper_mask_r, PTP_CORR);
   assign origin_mask_lane = field_lane(upper_mask_r, PTP_ORIGIN);
@@ -474,6 +481,12 @@ module agr_place
   assign o_edit_mask = i_long_lanes & field_mask;
   assign new_lanes   = i_long_lanes & edit_lanes;
 
+  // Early copy for the FCS word, from the registered part of the byte-63
+  // decision only. It differs from the edit word only before byte 63 has
+  // entered, and no FCS word is in R5 then.
+  assign o_fold_data  = new_data;
+  assign o_fold_lanes = i_long_base ? edit_lanes : '0;
+
   always_comb begin
     o_edit = word_r5;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -615,7 +628,7 @@ module agr_place
   end
 
   a_upper_copy :
-  assert property (upper_mask_r == upper_r);
+  assert property (upper_mask_r == upper_r && upper_data_r == upper_r);
 
   a_positions :
   assert property (edit_en && i_out_data && !first_word |-> upper_r == hdr_upper &&

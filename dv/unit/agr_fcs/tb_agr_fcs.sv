@@ -22,6 +22,7 @@ module tb_agr_fcs;
   logic             rst_n;
   gmii_word_t       old_word;
   gmii_word_t       next_word;
+  gmii_word_t       ahead_word;
   gmii_word_t       edit_word;
   gmii_word_t       out_word;
   gmii_word_t       last_word;
@@ -36,8 +37,11 @@ module tb_agr_fcs;
       .i_rst_n      (rst_n),
       .i_old        (old_word),
       .i_next       (next_word),
+      .i_ahead      (ahead_word),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
+      .i_fold_data  (edit_word.data),
+      .i_fold_lanes (edit_mask),
       .i_last       (last_word),
       .i_sof        (sof),
       .i_force_error(force_error),
@@ -310,6 +314,7 @@ module tb_agr_fcs;
     rst_n       = 1'b0;
     old_word    = GMII_IDLE;
     next_word   = GMII_IDLE;
+    ahead_word  = GMII_IDLE;
     edit_word   = GMII_IDLE;
     edit_mask   = '0;
     sof         = 1'b0;
@@ -323,6 +328,7 @@ module tb_agr_fcs;
       rst_n     = 1'b1;
       old_word  = stream_word(word, 1'b0);
       next_word = stream_word(word + 1, 1'b0);
+      ahead_word = stream_word(word + 2, 1'b0);
       edit_word = stream_word(word, 1'b1);
       direct_word = edit_word;
       for (int lane = 0; lane < LANES; lane++) begin
