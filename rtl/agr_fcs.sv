@@ -7,10 +7,9 @@ module agr_fcs
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  gmii_word_t              i_old,
-    input  gmii_word_t              i_next,
-    // the terminate lanes 0..3 of R3 only
+    // the terminate lanes 0..3 of R4 only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gmii_word_t              i_ahead,
+    input  gmii_word_t              i_next,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gmii_word_t              i_edit,
     // new bytes of the FCS word, without the late byte-63 decision
@@ -80,12 +79,8 @@ module agr_fcs
   // ==========================================================================
   // Frame end
   // ==========================================================================
-  lanes_t                 term_old;
-  logic   [FCS_BYTES-1:0] term_next;
-  lanes_t                 term_r4;
-  logic   [FCS_BYTES-1:0] term_r3;
-  lanes_t                 term_old_r;
-  logic   [FCS_BYTES-1:0] term_next_r;
+  lanes_t term_old;
+  lanes_t term_next;
   lanes_t term_first;
   logic [1:0] term_lane;
   lane_t head_bytes;
@@ -101,30 +96,17 @@ module agr_fcs
   logic tail_error_nxt;
   logic sof_r;
 
-  // The terminates are found a word ahead, on R4 and R3, so the fold and its
-  // lane settle early in the cycle. The copies carry no reset. Until the line
-  // has filled, R5 holds idles and no frame is open, so they are not read.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      term_r4[lane] = i_next.ctrl[lane] && i_next.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
-    end
-    for (int lane = 0; lane < FCS_BYTES; lane++) begin
-      term_r3[lane] = i_ahead.ctrl[lane] && i_ahead.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
+      term_old[lane]  = i_old.ctrl[lane] && i_old.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
+      term_next[lane] = i_next.ctrl[lane] && i_next.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    term_old_r  <= term_r4;
-    term_next_r <= term_r3;
-  end
-
-  assign term_old  = term_old_r;
-  assign term_next = term_next_r;
 
   // The FCS starts in this word when the terminate is in lanes 4..7 here or in lanes 0..3 of
   // the next word.
   assign fold_high = open_r && !i_sof && term_old[3:0] == '0 && term_old[7:4] != '0;
-  assign fold_low = open_r && !i_sof && term_old == '0 && term_next != '0;
+  assign fold_low = open_r && !i_sof && term_old == '0 && term_next[3:0] != '0;
   assign fold = fold_high || fold_low;
 
   always_comb begin
@@ -297,17 +279,6 @@ module agr_fcs
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~data_lanes) == '0);
   assert property (tail_r |-> i_edit_mask == '0);
-
-  // terminates found a word ahead
-  lanes_t term_r5;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      term_r5[lane] = i_old.ctrl[lane] && i_old.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
-    end
-  end
-
-  assert property (open_r |-> term_old == term_r5 && term_next == term_r4[FCS_BYTES-1:0]);
 
   // tail terminate in lanes 1..3
   assert property (tail_r |-> term_old[3:1] != '0 && !term_old[0]);

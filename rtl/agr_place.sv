@@ -106,8 +106,7 @@ module agr_place
   logic        class_udp;
   logic        class_ipv6;
   logic        csum_lead;
-  // kept apart from the checksum unit's copy, whose fan-out it would share
-  (* keep *)logic [2:0] csum_lane;
+  logic  [2:0] csum_lane;
 
   assign lead_desc      = i_desc;
   assign lead_long      = i_long;

@@ -22,7 +22,6 @@ module tb_agr_fcs;
   logic             rst_n;
   gmii_word_t       old_word;
   gmii_word_t       next_word;
-  gmii_word_t       ahead_word;
   gmii_word_t       edit_word;
   gmii_word_t       out_word;
   gmii_word_t       last_word;
@@ -37,7 +36,6 @@ module tb_agr_fcs;
       .i_rst_n      (rst_n),
       .i_old        (old_word),
       .i_next       (next_word),
-      .i_ahead      (ahead_word),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
       .i_fold_data  (edit_word.data),
@@ -314,7 +312,6 @@ module tb_agr_fcs;
     rst_n       = 1'b0;
     old_word    = GMII_IDLE;
     next_word   = GMII_IDLE;
-    ahead_word  = GMII_IDLE;
     edit_word   = GMII_IDLE;
     edit_mask   = '0;
     sof         = 1'b0;
@@ -328,7 +325,6 @@ module tb_agr_fcs;
       rst_n     = 1'b1;
       old_word  = stream_word(word, 1'b0);
       next_word = stream_word(word + 1, 1'b0);
-      ahead_word = stream_word(word + 2, 1'b0);
       edit_word = stream_word(word, 1'b1);
       direct_word = edit_word;
       for (int lane = 0; lane < LANES; lane++) begin
