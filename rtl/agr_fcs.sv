@@ -4,23 +4,26 @@
 module agr_fcs
   import agr_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  gmii_word_t       i_old,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  gmii_word_t              i_old,
     // the terminate lanes 0..3 of R4 only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  gmii_word_t       i_next,
+    input  gmii_word_t              i_next,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  gmii_word_t       i_edit,
+    input  gmii_word_t              i_edit,
+    // new bytes of the FCS word, without the late byte-63 decision
+    input  logic       [DATA_W-1:0] i_fold_data,
+    input  logic       [ LANES-1:0] i_fold_lanes,
     // the edited lanes are read by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [7:0] i_edit_mask,
-    // only the data lanes 2..7 of R6 are read
-    input  gmii_word_t       i_last,
+    input  logic       [ LANES-1:0] i_edit_mask,
+    // only the data lanes of R6 are read
+    input  gmii_word_t              i_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             i_sof,
-    input  logic             i_force_error,
-    output gmii_word_t       o_word
+    input  logic                    i_sof,
+    input  logic                    i_force_error,
+    output gmii_word_t              o_word
 );
 
   // ==========================================================================
@@ -35,10 +38,6 @@ module agr_fcs
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [$clog2(LANES)-1:0] lane_t;
   typedef crc_t [CRC_W-1:0] rows_t;
-
-  // Lanes 0 and 1 always carry their new byte into this unit. The lanes above
-  // may take it behind the unit, on the way to R6 (the L2 correction sum).
-  localparam lanes_t LATE_LANES = 8'b1111_1100;
 
   // zero-byte advance
   function automatic crc_t crc_shift(crc_t state, int count);
@@ -127,27 +126,28 @@ module agr_fcs
   // ==========================================================================
   // Edit pattern
   // ==========================================================================
-  // Outside the FCS word the late lanes enter with their old bytes, and R6
-  // brings their new bytes a cycle later. Unedited late lanes cancel, so no
-  // mask is needed. The FCS word takes every new byte here, since only
-  // register bytes share a word with the FCS.
-  logic [DATA_W-1:0] taken_bits;
+  // Outside the FCS word every lane enters with its old byte, and R6 brings
+  // the new bytes a cycle later. Unedited lanes cancel, so no mask is needed.
+  // The FCS word takes its new bytes here from the editor's early copy, which
+  // leaves out the late byte-63 decision to keep the entering word off the
+  // fold. Only register bytes share a word with the FCS, long after byte 63.
+  logic [DATA_W-1:0] fold_bits;
+  logic [DATA_W-1:0] fold_word;
   logic [DATA_W-1:0] pattern;
-  logic [DATA_W-1:0] late_bits;
   crc_t              late_low;
   crc_t              late_high;
 
-  assign taken_bits = lane_bits(fold ? '1 : ~LATE_LANES);
-  assign pattern    = i_old.data ^ (i_edit.data & taken_bits);
-  assign late_bits  = i_last.data & lane_bits(LATE_LANES);
-  assign late_low   = late_bits[CRC_W-1:0];
-  assign late_high  = late_bits[DATA_W-1:CRC_W];
+  assign fold_bits = lane_bits(i_fold_lanes);
+  assign fold_word = (i_old.data & ~fold_bits) | (i_fold_data & fold_bits);
+  assign pattern   = fold ? i_old.data ^ fold_word : i_old.data;
+  assign late_low  = i_last.data[CRC_W-1:0];
+  assign late_high = i_last.data[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // Accumulator
   // ==========================================================================
   // The register holds the state through the last word one four-byte advance
-  // short, without the new late bytes of that word. It counts as zero in the
+  // short, without the new bytes of that word. It counts as zero in the
   // cycle after a start word.
   crc_t crc_r;
   crc_t crc_nxt;
@@ -254,13 +254,13 @@ module agr_fcs
   assert property (i_edit.ctrl == i_old.ctrl);
   assert property (((i_edit.data ^ i_old.data) & ~edit_bits) == '0);
 
-  // R6 holds the word built here, except on edited late lanes
+  // R6 holds the word built here, except on edited lanes
   assert property ($past(
       i_rst_n
   ) |-> ((i_last.data ^ $past(
       o_word.data
   )) & ~lane_bits(
-      $past(i_edit_mask) & LATE_LANES
+      $past(i_edit_mask)
   )) == '0);
 
   // An edited lane may take its new byte behind this unit, on its way to R6.
@@ -272,6 +272,9 @@ module agr_fcs
   )) & $past(
       flip_bits | (i_edit.data ^ i_old.data)
   )) == '0);
+
+  // the early copy matches the edit word in the FCS word
+  assert property (fold |-> fold_word == i_edit.data);
 
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~data_lanes) == '0);

@@ -38,6 +38,8 @@ module tb_agr_fcs;
       .i_next       (next_word),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
+      .i_fold_data  (edit_word.data),
+      .i_fold_lanes (edit_mask),
       .i_last       (last_word),
       .i_sof        (sof),
       .i_force_error(force_error),
