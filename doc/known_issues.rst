@@ -58,27 +58,29 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 70,646 cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports 72,425 cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
        made the queue storage a latch array. This attempt clocked every register group that loads on a
        condition through a gated bank (agr_bank), moved the event counters into a latch array, took the
        follower settings through the commit handshake and shared the register decode of agr_phc and
-       agr_event (75,880 to 69,867 cells). The timing repairs that followed added about 780 cells. A gated
-       bank saves one cell per bit, because the inverter behind the flip-flop's inverted output stays, and a
-       bank with reset saves none, so gating could not close the gap. The eight paths take 51,572 cells
-       against their budget of 40,000.
+       agr_event (75,880 to 69,867 cells). The timing repairs that followed added about 2,560 cells, most of
+       them the CRC tree that the FCS unit now needs for lanes 0 and 1 of the word in R6. A gated bank saves
+       one cell per bit, because the inverter behind the flip-flop's inverted output stays, and a bank with
+       reset saves none, so gating could not close the gap. The eight paths take 53,381 cells against their
+       budget of 40,000.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,169 flip-flops and, apart from them, 2,597 latches (2,048 of the queue
-       storage, 384 of the counter storage and 165 of clock gates). The eight paths hold 7,367, of which
+     - Missed. make synth reports 11,171 flip-flops and, apart from them, 2,597 latches (2,048 of the queue
+       storage, 384 of the counter storage and 165 of clock gates). The eight paths hold 7,369, of which
        3,488 are the delay lines and their fill flags. Gating removes no flip-flop, and the timing repair of
        the editor added 26 flip-flops per path.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed after two attempts. By ideal clocks before repair the worst endpoint is at -67 ps, on the
-       word into R6 of a path, through the editor's check of frame byte 63, its lane masks and the FCS fold.
-       Seven other path groups were repaired (agr_tscalc, agr_parse, agr_csum, agr_phc, agr_tfollow,
-       agr_place, agr_regs). The synthesis tool's estimate of the layout misses the clock by 16 ps on the read
-       of the queue's latch array into o_prdata, which gets half a cycle. The layout of the one-port build
-       meets the clock at both corners (section 3).
+     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps, on
+       clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has 5 ps
+       to spare (the residence counter of agr_phc). The synthesis tool's estimate of the layout meets the
+       clock with 13 ps to spare, on the read of the queue's latch array into o_prdata, which gets half a
+       cycle. Across runs of slightly different RTL the worst flip-flop endpoints moved by about 50 ps, so
+       the result is not robust. The layout of the one-port build meets the clock at both corners
+       (section 3).
    * - Budgets of the blocks (make synth, table in the README)
      - The path, the queue with its mailboxes, the followers and agr_phc are over their cell budgets, and
        every block but agr_regs with agr_rxcfg is over its flip-flop budget.
@@ -97,9 +99,11 @@ The checks below are narrower than their names suggest, or were not run in full.
    * - Layout (make pnr)
      - The one-port build is laid out, not the default build, as the README states. The worst setup slack
        prints as -0.00 ps at both corners. That figure is the clock-gate latches of the queue's register
-       file, which borrow time from the open phase and report zero slack by construction, with no negative
-       total. The worst flip-flop path has about 144 ps to spare at the slow corner. The hold slack at the
-       fast corner is only a few picoseconds, on a clock-gate enable of the latch array.
+       file and of the clock-gated banks, which borrow time from the open phase and report zero slack by
+       construction, with no negative total. The first layout of this design missed hold by 0.49 ps at the
+       fast corner, on the gating check of a bank's clock gate whose latch and AND gate sat on different
+       leaves of the clock tree. With hold repaired to 15 ps beyond every check the worst hold slack is
+       13.7 ps at the fast corner and 39.1 ps at the slow one.
    * - Equivalence of the routed netlist (make lec)
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
        has several clocks, so glitches and crossings are unchecked. A copy of the routed netlist with one
@@ -136,10 +140,10 @@ The checks below are narrower than their names suggest, or were not run in full.
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
        count. A larger TF_LOCK_BOUND is needed with slower gains.
-   * - Late lanes of the FCS unit
-     - The FCS unit takes the new bytes of lanes 2 to 7 from R6 a cycle late and those of lanes 0 and 1 from
-       the edited word. It relies on the editor to place a byte behind it only in lanes 2 to 7 of a word
-       without FCS bytes, which agr_fcs asserts in simulation only.
+   * - Early copy of the FCS word
+     - The FCS unit takes every new byte from R6 a cycle late, and the new bytes of the FCS word from an early
+       copy that leaves out the late check of frame byte 63. That the copy equals the edit word in every FCS
+       word is asserted in simulation only.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023 is proved equal to the product without a bound.

@@ -39,6 +39,11 @@ export PLACE_DENSITY     = 0.60
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT    = 100
 
+# Hold is repaired to 15 ps beyond each check, because the enable latch and
+# the AND gate of a clock gate can sit on different leaves of the clock tree,
+# and their skew at the fast corner ate the whole of a zero margin.
+export HOLD_SLACK_MARGIN  = 15
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
