@@ -335,11 +335,11 @@ Review of the area change
 The second area change clocks every register group that loads on a condition through a gated bank
 (agr_bank, a latch-based gate of agr_clock_gate and a plain flip-flop on the gated clock), moves the
 per-port event counters of agr_regs into a latch array behind agr_ram, and takes the follower settings and the
-synchronized core reset through the one held-data handshake of agr_rxcfg per receive domain. Before its RTL,
-one reviewer who had no part in the plan read the requirements, the specification and the plan, worked the
-cases below through it and recomputed its budget. Rows 9 and 11 and the cases with no fault were backed by
-small runs outside the repository. The last column names the test or run that covers each finding after the
-change lands, and the rows that stay open are in the known-issues list.
+synchronized core reset through the one held-data handshake of agr_rxcfg per receive domain. Before its RTL
+the plan was given, with the requirements and the specification, to one reviewer who had no part in it. The
+cases below were worked through the plan and its budget was recomputed. Rows 9 and 11 were backed by small
+runs outside the repository. The last column names the test or run that covers each finding after the
+change landed, and the rows that stay open are in the known-issues list.
 
 .. list-table::
    :header-rows: 1

@@ -93,7 +93,7 @@ The commands of the team tools are kept in tools/, and tools/README.rst says whi
 ## Measured results
 
 The figures below are for the default build (four ports, two VLAN tags, 32-entry queue) at the ASAP7 slow
-corner with a 2.56 ns clock.
+corner with a 2.56 ns clock, except where a row names the one-port layout.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
@@ -102,26 +102,39 @@ corner with a 2.56 ns clock.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 74,151 (missed) | at most 60,000 | synth |
-| Flip-flops | 11,466, with 2,048 latches of queue storage and 84 clock-gate latches apart (missed) | at most 10,000 | synth |
-| Clock | met with 25 ps to spare by the layout estimate, -251 ps by ideal clocks before repair (tenth-of-period margin missed) | 2.56 ns | synth |
-| Line and branch coverage | 98.1% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
-| Planted faults | 38 rows: 35 caught by their test, 2 waived by reasoning, and M023 failed because its equivalence proof does not elaborate with the clock-gated banks | caught | mutants |
+| Cells | 72,425 (missed) | at most 60,000 | synth |
+| Flip-flops | 11,171, and apart from them 2,597 latches of the queue and counter storage and of clock gates (missed) | at most 10,000 | synth |
+| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 5 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
+| Clock by the synthesis tool's layout estimate | met with 13 ps to spare | 2.56 ns | synth |
+| Layout of the one-port build | 29,537 cells, 4,104.7 µm² of cells in 8,049.9 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
+| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 39.1 ps (WC) and 13.7 ps (BC) | no negative slack | pnr |
+| Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
+| Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
+| Line and branch coverage | COVERAGE_LINE of lines and COVERAGE_BRANCH of branches of rtl/, no exclusions | 90% | coverage |
+| Cover points of the verification plan | COVER_POINTS | every point hit | coverage |
+| Planted faults | 40 rows: 37 caught by their test, M023 proved equal, M022 and M027 waived by reasoning | caught | mutants |
+
+The layout is made at NUM_PORTS=1 from the same SDC as the default build's synthesis, with syn/config.mk,
+because the default build is past 40,000 cells. The default build is synthesized and
+timed by make synth. With several clocks the equivalence check runs without its control rule, so glitches
+and crossings are then unchecked. The worst setup slack of the layout prints as -0.00 ps at both corners:
+that is the clock-gate latches, which borrow time from their open phase, and the total negative slack is
+zero.
 
 The budget per block below sums to both area targets with every unit counted. The measured figures come
 from one run of make synth.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 51,761 | 5,456 | 7,157 (and 84 latches) |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 7,125 | 700 | 1,152 (and 2,048 latches) |
-| agr_tfollow | 4 | 4,000 | 5,190 | 480 | 912 |
-| agr_phc | 1 | 3,000 | 3,978 | 600 | 655 |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 4,415 | 1,150 | 1,296 |
-| agr_event | 1 | 1,500 | 1,270 | 150 | 186 |
-| agr_top (watches, synchronizers) | 1 | 500 | 412 | 100 | 108 |
+| agr_path | 8 | 40,000 | 53,381 | 5,456 | 7,369 (and 100 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 6,098 | 700 | 1,144 (and 2,063 latches) |
+| agr_tfollow | 4 | 4,000 | 4,281 | 480 | 628 |
+| agr_phc | 1 | 3,000 | 3,601 | 600 | 655 (and 9 latches) |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,448 | 1,150 | 1,081 (and 418 latches) |
+| agr_event | 1 | 1,500 | 1,198 | 150 | 186 (and 7 latches) |
+| agr_top (watches, synchronizers) | 1 | 500 | 418 | 100 | 108 |
 | Margin | | 2,500 | | 1,364 | |
-| Total | | 60,000 | 74,151 | 10,000 | 11,466 |
+| Total | | 60,000 | 72,425 | 10,000 | 11,171 |
 
-Both area targets are missed after two attempts at the path, and doc/known_issues.rst gives the details.
-No layout has been made, so no routed figures exist.
+Both area targets are missed, and doc/known_issues.rst gives the attempts and the details. No release is
+declared while a target is missed.
