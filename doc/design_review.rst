@@ -436,3 +436,29 @@ change landed, and the rows that stay open are in the known-issues list.
      - Data banks are used wherever row 7 allows, and the paths need about 1,160 cells fewer each beyond
        gating.
      - make synth, make synth-path
+
+Reading of the area change's RTL
+================================
+
+After the RTL of the area change was written, its diff was read against the plan, its review and the
+specification, unit by unit, for data banks read before a load, bank enables from another domain, changed
+load conditions and the follower settings crossing. The one fault found is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A commit to port p is dropped, then the core is reset. When the first stage of the core-reset
+       synchronizer in port p's receive domain resolves late, the synchronized reset and the invalid level
+       both fall one receive cycle before valid_r clears, so the copy of the dropped commit shows valid for
+       that cycle.
+     - Minor
+     - The synchronized core reset masks the valid level of the settings in agr_rxcfg.
+     - No test of make test, because the case needs a late resolution of a synchronizer. A testbench of
+       agr_rxcfg alone with that resolution, run outside the repository, showed it and passed with the fix.
