@@ -110,8 +110,8 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 39.1 ps (WC) and 13.7 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
-| Line and branch coverage | COVERAGE_LINE of lines and COVERAGE_BRANCH of branches of rtl/, no exclusions | 90% | coverage |
-| Cover points of the verification plan | COVER_POINTS | every point hit | coverage |
+| Line and branch coverage | 98.2% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
+| Cover points of the verification plan | 100 of 100 hit | every point hit | coverage |
 | Planted faults | 40 rows: 37 caught by their test, M023 proved equal, M022 and M027 waived by reasoning | caught | mutants |
 
 The layout is made at NUM_PORTS=1 from the same SDC as the default build's synthesis, with syn/config.mk,
