@@ -175,9 +175,9 @@ The effect of a reset of one domain alone is given below.
    * - Receive (i_rx_rst_n[p])
      - Clears the ingress path and the follower of port p and makes its ingress settings invalid. Their
        values are not cleared, and none is used until a commit completes. The follower acquires again after
-       the reset and RX_LOCKED falls with LOCK_LOST. Sets the port's bit in RX_DROPPED and the COMMIT_DROP interrupt cause. A queue entry in flight from that
-       port is dropped. The core and other ports keep running. No counter event is created or lost in the
-       core by the reset itself.
+       the reset and RX_LOCKED falls with LOCK_LOST. Sets the port's bit in RX_DROPPED and the COMMIT_DROP
+       interrupt cause. A queue entry in flight from that port is dropped. The core and other ports keep
+       running. No counter event is created or lost in the core by the reset itself.
 
 Stream and latency
 ==================
