@@ -421,6 +421,16 @@ struct Parsed {
   bool origin_nonzero = false;
 };
 Parsed parse_frame(const std::vector<uint8_t>& bytes);
+
+// recognized layout of a frame, with its UDP/IPv6 trailer
+struct FrameLayout {
+  std::string name;    // l2, udp4, udp4_options, udp6, udp6_hop, udp6_dest, udp6_hop_dest; empty if none
+  int tags = 0;
+  size_t udp = 0;      // UDP header offset, 0 on L2
+  size_t ptp = 0;
+  long trailer = -1;   // frame byte of an IPv6 trailer, -1 when none
+};
+FrameLayout frame_layout(const std::vector<uint8_t>& bytes);
 uint16_t udp4_checksum(const std::vector<uint8_t>& frame);  // computed value, field taken as zero
 void tune_checksum_pad(std::vector<uint8_t>& bytes, uint64_t new_corr);  // updated checksum computes to zero
 

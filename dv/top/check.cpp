@@ -45,19 +45,6 @@ uint16_t get16(const std::vector<uint8_t>& bytes, size_t offset) {
   return static_cast<uint16_t>((bytes[offset] << 8) | bytes[offset + 1]);
 }
 
-// EtherType 0x86DD behind up to MAX_VLAN tags
-bool ipv6_frame(const std::vector<uint8_t>& bytes) {
-  size_t offset = 12;
-  if (bytes.size() < offset + 2) return false;
-  uint16_t type = get16(bytes, offset);
-  for (int tags = 0; (type == 0x8100 || type == 0x88A8) && tags < MAX_VLAN && offset + 6 <= bytes.size();
-       ++tags) {
-    offset += 4;
-    type = get16(bytes, offset);
-  }
-  return type == 0x86DD;
-}
-
 std::string normalize(const std::string& text) {
   std::string result;
   for (char c : text) {
@@ -182,6 +169,60 @@ void tune_checksum_pad(std::vector<uint8_t>& bytes, uint64_t new_corr) {
   body.assign(bytes.begin(), bytes.end() - 4);
   const uint32_t crc = static_cast<uint32_t>(crc32(0L, body.data(), static_cast<uInt>(body.size())));
   for (int k = 0; k < 4; ++k) bytes[body.size() + k] = static_cast<uint8_t>(crc >> (8 * k));
+}
+
+// recognized layout, with the UDP/IPv6 trailer
+FrameLayout frame_layout(const std::vector<uint8_t>& bytes) {
+  FrameLayout layout;
+  if (bytes.size() < 14) return layout;
+  size_t offset = 12;
+  uint16_t type = get16(bytes, offset);
+  while ((type == 0x8100 || type == 0x88A8) && layout.tags < MAX_VLAN && offset + 6 <= bytes.size()) {
+    offset += 4;
+    layout.tags++;
+    type = get16(bytes, offset);
+  }
+  offset += 2;
+  if (type == 0x88F7) {
+    layout.name = "l2";
+    layout.ptp = offset;
+    return layout;
+  }
+  if (type == 0x0800 && bytes.size() >= offset + 20) {
+    const size_t ihl = bytes[offset] & 0xF;
+    layout.udp = offset + 4 * ihl;
+    layout.name = ihl > 5 ? "udp4_options" : "udp4";
+  } else if (type == 0x86DD && bytes.size() >= offset + 40) {
+    uint8_t next = bytes[offset + 6];
+    size_t header = offset + 40;
+    bool hop = false, dest = false;
+    if (next == 0 && bytes.size() >= header + 8) {
+      hop = true;
+      next = bytes[header];
+      header += 8 * (bytes[header + 1] + 1);
+    }
+    if (next == 60 && bytes.size() >= header + 8) {
+      dest = true;
+      next = bytes[header];
+      header += 8 * (bytes[header + 1] + 1);
+    }
+    if (next != 17) return layout;
+    layout.udp = header;
+    layout.name = hop && dest ? "udp6_hop_dest" : hop ? "udp6_hop" : dest ? "udp6_dest" : "udp6";
+  } else {
+    return layout;
+  }
+  if (bytes.size() < layout.udp + 8) {
+    layout.name.clear();
+    return layout;
+  }
+  layout.ptp = layout.udp + 8;
+  if (type == 0x86DD && bytes.size() >= layout.ptp + 4) {
+    const size_t udp_length = get16(bytes, layout.udp + 4);
+    const size_t message_length = get16(bytes, layout.ptp + 2);
+    if (udp_length >= message_length + 10) layout.trailer = static_cast<long>(layout.udp + udp_length - 2);
+  }
+  return layout;
 }
 
 uint16_t udp4_checksum(const std::vector<uint8_t>& frame) {
@@ -479,7 +520,7 @@ void Bench::check_path(PathState& state) {
       // a cut originTimestamp cancels the insert after the checksum has taken it in
       if (!state.ingress && parsed.cls == 2 && op == 3 && (injected || in_control)) allow |= 2;
       // a cut UDP/IPv6 trailer leaves the checksum wrong by the edits made before it
-      if (ipv6_frame(in.bytes) && (injected || in_control)) allow |= 2;
+      if (frame_layout(in.bytes).name.rfind("udp6", 0) == 0 && (injected || in_control)) allow |= 2;
       // tagged and UDP/IPv6 case frames carry a good UDP checksum, and an edit must keep it good
       const bool checksum_kept = name.rfind("vlan_", 0) == 0 || name.rfind("udp6_", 0) == 0;
       if (checksum_kept && !injected && !in_control) allow |= 4;

@@ -70,68 +70,6 @@ uint16_t get16(const std::vector<uint8_t>& bytes, size_t offset) {
   return static_cast<uint16_t>((bytes[offset] << 8) | bytes[offset + 1]);
 }
 
-// layout of a frame as the specification recognizes it, from its bytes
-struct Layout {
-  std::string name;    // empty when no recognized layout
-  int tags = 0;
-  size_t udp = 0;      // UDP header offset, 0 on L2
-  size_t ptp = 0;
-  long trailer = -1;   // frame byte of an IPv6 trailer, -1 when none
-};
-
-Layout frame_layout(const std::vector<uint8_t>& bytes) {
-  Layout layout;
-  if (bytes.size() < 14) return layout;
-  size_t offset = 12;
-  uint16_t type = get16(bytes, offset);
-  while ((type == 0x8100 || type == 0x88A8) && layout.tags < MAX_VLAN && offset + 6 <= bytes.size()) {
-    offset += 4;
-    layout.tags++;
-    type = get16(bytes, offset);
-  }
-  offset += 2;
-  if (type == 0x88F7) {
-    layout.name = "l2";
-    layout.ptp = offset;
-    return layout;
-  }
-  if (type == 0x0800 && bytes.size() >= offset + 20) {
-    const size_t ihl = bytes[offset] & 0xF;
-    layout.udp = offset + 4 * ihl;
-    layout.name = ihl > 5 ? "udp4_options" : "udp4";
-  } else if (type == 0x86DD && bytes.size() >= offset + 40) {
-    uint8_t next = bytes[offset + 6];
-    size_t header = offset + 40;
-    bool hop = false, dest = false;
-    if (next == 0 && bytes.size() >= header + 8) {
-      hop = true;
-      next = bytes[header];
-      header += 8 * (bytes[header + 1] + 1);
-    }
-    if (next == 60 && bytes.size() >= header + 8) {
-      dest = true;
-      next = bytes[header];
-      header += 8 * (bytes[header + 1] + 1);
-    }
-    if (next != 17) return layout;
-    layout.udp = header;
-    layout.name = hop && dest ? "udp6_hop_dest" : hop ? "udp6_hop" : dest ? "udp6_dest" : "udp6";
-  } else {
-    return layout;
-  }
-  if (bytes.size() < layout.udp + 8) {
-    layout.name.clear();
-    return layout;
-  }
-  layout.ptp = layout.udp + 8;
-  if (type == 0x86DD && bytes.size() >= layout.ptp + 4) {
-    const size_t udp_length = get16(bytes, layout.udp + 4);
-    const size_t message_length = get16(bytes, layout.ptp + 2);
-    if (udp_length >= message_length + 10) layout.trailer = static_cast<long>(layout.udp + udp_length - 2);
-  }
-  return layout;
-}
-
 }  // namespace
 
 const std::vector<std::string>& points() {
@@ -184,7 +122,7 @@ void Bench::cover_segment(const PathState& state, const Segment& segment,
     }
     if (start == nullptr) continue;
     const Send& sent = state.sends[start->send_id];
-    const cover::Layout layout = cover::frame_layout(sent.frame.bytes);
+    const FrameLayout layout = frame_layout(sent.frame.bytes);
     if (layout.name.empty()) continue;
 
     cover::hit("lane." + dir + (info.lane4 ? ".4" : ".0"));

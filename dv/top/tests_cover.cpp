@@ -37,31 +37,6 @@ uint16_t get16(const std::vector<uint8_t>& bytes, size_t offset) {
   return static_cast<uint16_t>((bytes[offset] << 8) | bytes[offset + 1]);
 }
 
-// frame byte of the UDP/IPv6 trailer, or -1 when the frame has none
-long udp6_trailer(const std::vector<uint8_t>& bytes) {
-  size_t offset = 12;
-  uint16_t type = get16(bytes, offset);
-  for (int tags = 0; (type == 0x8100 || type == 0x88A8) && tags < MAX_VLAN; ++tags) {
-    offset += 4;
-    type = get16(bytes, offset);
-  }
-  offset += 2;
-  if (type != 0x86DD || bytes.size() < offset + 40) return -1;
-  uint8_t next = bytes[offset + 6];
-  size_t header = offset + 40;
-  for (uint8_t extension : {uint8_t{0}, uint8_t{60}}) {
-    if (next == extension && bytes.size() >= header + 8) {
-      next = bytes[header];
-      header += 8 * (bytes[header + 1] + 1);
-    }
-  }
-  if (next != 17 || bytes.size() < header + 8 + 4) return -1;
-  const size_t udp_length = get16(bytes, header + 4);
-  const size_t message_length = get16(bytes, header + 8 + 2);
-  if (udp_length < message_length + 10) return -1;
-  return static_cast<long>(header + udp_length - 2);
-}
-
 // ----------------------------------------------------------------------------
 // Ingress UDP/IPv4 checksums
 // ----------------------------------------------------------------------------
@@ -108,7 +83,7 @@ void test_udp6_trailer_chars(Bench& b) {
   commit_every_port(b, uniform(0x300, -0x77, ADD, false), uniform(0x200, -0x77, PASS, true));
   int placed = 0;
   for (const Frame& frame : frames_of("udp6_events")) {
-    const long trailer = udp6_trailer(frame.bytes);
+    const long trailer = frame_layout(frame.bytes).trailer;
     if (trailer < 0) continue;
     const long end = static_cast<long>(frame.bytes.size());
     const struct {
