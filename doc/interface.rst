@@ -746,8 +746,8 @@ While the port's ingress settings are valid, the follower uses the values of the
 that port. While they are invalid, it uses the register reset values: KP_SHIFT 6, KI_SHIFT 14, TF_LOCK_BOUND
 0x8000 (0.5 ns) and TF_LOCK_COUNT 4096. This covers the time from a receive reset or a core reset to the
 first completed commit after it, and the time from a dropped commit to the next completed one. A copy that
-the core has dropped is therefore not used, apart from the one receive cycle of a late copy (section 10), and
-PORT_STATUS tells software which values a follower uses.
+the core has dropped is therefore not used, apart from the few receive cycles of a late copy (section 10),
+and PORT_STATUS tells software which values a follower uses.
 
 New values are in use from the receive edge at which the port copies the commit, the third or fourth receive
 edge after the core edge that ends the SET_COMMIT write. When the ingress settings were invalid, they come
@@ -845,15 +845,21 @@ or to SET_COMMIT is refused with PSLVERR.
 The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when the
 handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP interrupt
 cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings invalid until a
-later commit to that port completes. A request that has crossed into the receive domain when its clock stops
-is copied at the first receive edge after the clock resumes, with whatever the shadow then holds. If the
-port's settings were valid before the drop, that copy is valid for the one receive cycle before the invalid
-level is seen, and never after it.
+later commit to that port completes.
 
 The port's ingress settings have a valid bit. A receive reset, a core reset and a dropped commit clear it, and
 only a completed commit sets it, even when every committed action is pass. While it is clear, every ingress
 candidate of the port gets the error character of section 7.3, and the port's follower runs on the reset
-values of its settings. Each frame uses the settings that were active at its sample cycle.
+values of its settings. Each frame uses the settings that were active at its sample cycle s, and only if the
+valid bit stays set in every receive cycle from s+1 through s+6. A frame whose valid bit clears within those
+six cycles is handled as one sampled while the settings were invalid.
+
+The timer drops a commit only when the port's receive clock stops during the handshake. A request that had
+already crossed into the receive domain is then copied at the first receive edge after the clock resumes,
+with whatever the shadow holds at that edge, which can be a shadow written after the drop. The invalid level
+of the drop reaches the port at most five receive cycles after such a copy (one cycle when the clock resumes
+after the drop), so no frame is edited with a copy that the core dropped. The follower can run on
+the copied values of its settings for those cycles.
 
 Counters and interrupts
 =======================
@@ -2150,6 +2156,9 @@ Requests that meet on one register or resource have the outcomes below.
      - The read pops the head as it was before the push. An empty queue gains the entry after the read
    * - Frame sample and a commit to that port
      - The frame uses the settings active in its sample cycle, either old or new, never a mixture
+   * - Frame sample and a late copy of a dropped commit
+     - The valid bit clears within six receive cycles after the sample, so the frame is handled as one sampled
+       while the settings were invalid
    * - Ingress entries of several ports at the queue intake
      - Mailboxes are served before egress and event entries, so four ports lose no entry at line rate while
        the queue has room
