@@ -31,15 +31,14 @@ The deviations below are part of the design and are stated in the interface spec
        the edits made before the trailer
      - The trailer is the last field written, so earlier edits have left when the control character is
        seen. The frame already carries a control character, and its FCS status is kept.
-   * - A commit dropped after its request crossed into a stopped receive clock can show its late copy as
-       valid for one receive cycle
-     - The port copies the shadow at the first receive edge after the clock resumes, with whatever it then
-       holds. When the port's settings were valid before, the invalid level raised by the drop is seen one
-       receive cycle later, so an ingress frame sampled in that cycle uses settings that were never committed
-       to the port, and the follower runs on the late follower values for that cycle. Closing the window needs
-       a second copy of the settings in every port (about 126 flip-flops each) or a cycle without valid
-       settings at every commit. This is a data corruption window for a frame, open only after software
-       commits to a port whose receive clock has stopped.
+   * - The follower can run for up to five receive cycles on the follower settings of a late copy of a
+       dropped commit
+     - A request that crossed before the receive clock stopped is copied when the clock resumes, and the
+       port sees the invalid level of the drop a few cycles later. Frames are protected by the rule that the
+       settings must stay valid through the sixth cycle after the sample, but the follower takes its gains,
+       bound and count from the copy until the valid bit clears. The stop that lets the timer drop a commit
+       lasts at least 250 core cycles, after which the follower loses its lock, so no ingress time is taken
+       from it in those cycles.
    * - At receive-clock offsets close to zero the ingress time has a static error of up to ±1.28 ns
      - The compare cannot see where the receive edge falls within a core cycle, and without drift that phase
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from

@@ -135,6 +135,7 @@ module agr_edit
   logic                      time_ok_r;
   logic                      time_window;
   logic                      time_lost;
+  logic                      set_lost;
 
   assign sample   = INGRESS ? i_in_sof : r6_sof_r;
   assign o_sample = sample;
@@ -143,8 +144,12 @@ module agr_edit
   // sample through the sixth cycle after it, because a follower whose clock
   // resumed or whose core reset was asserted reports lock a few cycles too
   // long. The newest start is that young exactly while a start is in R1..R6.
+  // The settings must stay valid over the same window, because a commit
+  // dropped while the receive clock was stopped is copied late and shows
+  // valid until the drop itself is seen, a few cycles later.
   assign time_window = INGRESS && (pending || i_out_sof || r6_sof_r);
   assign time_lost   = time_window && !i_time_valid;
+  assign set_lost    = time_window && !i_settings_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,8 +161,13 @@ module agr_edit
       if (sample) begin
         set_ok_r  <= i_settings_valid;
         time_ok_r <= i_time_valid;
-      end else if (time_lost) begin
-        time_ok_r <= 1'b0;
+      end else begin
+        if (set_lost) begin
+          set_ok_r <= 1'b0;
+        end
+        if (time_lost) begin
+          time_ok_r <= 1'b0;
+        end
       end
     end
   end
@@ -242,7 +252,7 @@ module agr_edit
 
   // Only messageType bits 1:0 are read, and ptp_off bits 1:0 always read
   // 2'b10, so neither constant part is kept.
-  localparam int HELD_W = $bits(frame_desc_t) - 4 + $bits(action_t) + 2;
+  localparam int HELD_W = $bits(frame_desc_t) - 4 + $bits(action_t) + 1;
   localparam logic [1:0] PTP_OFF_LOW = 2'b10;
 
   logic        [HELD_W-1:0] held_q;
@@ -266,8 +276,7 @@ module agr_edit
         i_desc.trailer,
         i_desc.malformed,
         in_long_r,
-        in_action,
-        set_ok_r
+        in_action
       }),
       .o_q    (held_q)
   );
@@ -286,20 +295,29 @@ module agr_edit
       held_bits.trailer,
       held_bits.malformed,
       held_long_r,
-      held_action_r,
-      held_set_ok_r
+      held_action_r
     } = held_q;
     held_bits.ptp_off[1:0]  = PTP_OFF_LOW;
     held_desc_r = held_bits;
   end
 
-  // The frame moved aside may still be in its time window, with its start
-  // in R5 or R6.
+  // The frame moved aside may still be in its window, with its start in R5
+  // or R6.
+  logic held_window;
+
+  assign held_window = INGRESS && (i_out_sof || r6_sof_r);
+
   always_ff @(posedge i_clk) begin
     if (hand_off) begin
-      held_time_ok_r <= time_ok_r && !(INGRESS && !i_time_valid && (i_out_sof || r6_sof_r));
-    end else if (INGRESS && r6_sof_r && !i_time_valid) begin
-      held_time_ok_r <= 1'b0;
+      held_set_ok_r  <= set_ok_r && !(held_window && !i_settings_valid);
+      held_time_ok_r <= time_ok_r && !(held_window && !i_time_valid);
+    end else if (INGRESS && r6_sof_r) begin
+      if (!i_settings_valid) begin
+        held_set_ok_r <= 1'b0;
+      end
+      if (!i_time_valid) begin
+        held_time_ok_r <= 1'b0;
+      end
     end
   end
 

@@ -133,6 +133,7 @@ module tb_agr_path;
     bit               no_term;
     hint_t            hint;
     int               lock_drop;
+    int               set_drop;
   } frame_t;
 
   function automatic frame_t frame_default();
@@ -161,6 +162,7 @@ module tb_agr_path;
     frame.no_term    = 1'b0;
     frame.hint       = hint_t'(rnd_range(1000, 3_000_000));
     frame.lock_drop  = -1;
+    frame.set_drop   = -1;
     return frame;
   endfunction
 
@@ -206,6 +208,7 @@ module tb_agr_path;
     int                            count_trailer_high;
     int                            count_tag_ctrl;
     int                            count_lock_drop;
+    int                            count_set_drop;
     int                            count_trailer_beyond;
 
     logic             [ LANES-1:0] lane_ctrl;
@@ -236,6 +239,7 @@ module tb_agr_path;
       count_trailer_high   = 0;
       count_tag_ctrl       = 0;
       count_lock_drop      = 0;
+      count_set_drop       = 0;
       count_trailer_beyond = 0;
       count_queued       = 0;
       lane               = 0;
@@ -447,6 +451,7 @@ module tb_agr_path;
       bytes_t                 csum_source;
       bytes_t                 body_new;
       path_events_t           event_exp;
+      bit                     set_ok;
 
       build(frame, old_bytes, ptp, udp);
       begin
@@ -499,7 +504,9 @@ module tb_agr_path;
       op_time = (op == OP_SUB) || (op == OP_ADD);
       nonzero = (action != '0);
       // the time is valid only if the lock holds from the sample through s+6
-      refused = !settings_valid || malformed || ((op_time || action.enqueue) && (!time_valid ||
+      // the settings count only if they stay valid from the sample through s+6
+      set_ok = settings_valid && !(frame.set_drop >= 1 && frame.set_drop <= 6);
+      refused = !set_ok || malformed || ((op_time || action.enqueue) && (!time_valid ||
           (frame.lock_drop >= 1 && frame.lock_drop <= 6)));
       // a trailer byte past the saturating line offset counts as no trailer
       class_ok  = (frame.kind == KIND_L2) || (frame.kind == KIND_IPV4) ||
@@ -653,10 +660,10 @@ module tb_agr_path;
         errored     = cand;
         force_error = ingress && cand && !frame.no_term;
       end else begin
-        errored = cand && (!settings_valid || (nonzero && (refused || !long_frame || stop ||
+        errored = cand && (!set_ok || (nonzero && (refused || !long_frame || stop ||
             frame.no_term || (corr_en && !corr_done) || (insert_en && !origin_done) ||
             origin_nonzero)));
-        force_error = ingress && cand && !frame.no_term && (!settings_valid ||
+        force_error = ingress && cand && !frame.no_term && (!set_ok ||
             (op_time && !corr_done));
       end
       // the error character only replaces a data byte
@@ -718,6 +725,10 @@ module tb_agr_path;
       if (frame.lock_drop >= 0) begin
         for (int index = 0; index < 4; index++) tvalid_words[start+frame.lock_drop+index] = 1'b0;
         count_lock_drop += (frame.lock_drop <= 6) ? 1 : 0;
+      end
+      if (frame.set_drop >= 0) begin
+        for (int index = 0; index < 4; index++) svalid_words[start+frame.set_drop+index] = 1'b0;
+        count_set_drop += (frame.set_drop <= 6) ? 1 : 0;
       end
       frames++;
     endfunction
@@ -983,6 +994,24 @@ module tb_agr_path;
         frame.msg_type  = kind[0] ? 2 : 0;
         frame.gap       = 40;
         frame.lock_drop = drop;
+        stream.send(frame);
+      end
+    end
+  endtask
+
+  // The ingress settings turn invalid 1 to 7 cycles after the sample cycle,
+  // for four cycles, as after the late copy of a dropped commit. Up to the
+  // sixth cycle the frame counts as sampled without settings.
+  task automatic send_settings_drops(path_stream stream);
+    frame_t frame;
+    for (int drop = 1; drop <= 7; drop++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        frame          = frame_default();
+        frame.kind     = kind[0] ? KIND_IPV4 : KIND_L2;
+        frame.lane4    = !drop[0];
+        frame.msg_type = kind[0] ? 0 : 2;
+        frame.gap      = 40;
+        frame.set_drop = drop;
         stream.send(frame);
       end
     end
@@ -1329,6 +1358,9 @@ module tb_agr_path;
 
     // lock lost within and just after the time window of the sample
     send_lock_drops(rx);
+
+    // settings invalid within and just after the window of the sample
+    send_settings_drops(rx);
 
     // Close frames of 64 bytes with two tags, 80 bytes from start to start,
     // so the last correction word meets the next sample.
@@ -1715,6 +1747,7 @@ module tb_agr_path;
     expect_least("egress control character on a tag byte", tx.count_tag_ctrl, 7);
     expect_least("ingress control character on a tag byte", rx.count_tag_ctrl, 7);
     expect_least("ingress lock lost 1 to 6 cycles after the sample", rx.count_lock_drop, 12);
+    expect_least("ingress settings invalid 1 to 6 cycles after the sample", rx.count_set_drop, 12);
     expect_least("egress add at e+2", tight_adds, 1);
     expect_least("ingress close frames", close_frames, 1);
     expect_least("egress queue entries", tx.count_queued, 10);
