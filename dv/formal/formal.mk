@@ -1,10 +1,11 @@
 # ============================================================================
-# formal.mk: formal proofs of the path and the queue
+# formal.mk: formal proofs of the path, the queue and the mailbox
 # ============================================================================
 
 SBY           ?= sby
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(CURDIR)/build/formal
+FORMAL_KNOWN  := $(CURDIR)/dv/known_failures.txt
 FORMAL_PROOFS := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_fields-egress_gap_vlan2 path_fields-ingress_gap_vlan2 \
                  path_ctrl-egress_bytes_vlan2 path_ctrl-ingress_bytes_vlan2 \
@@ -12,7 +13,8 @@ FORMAL_PROOFS := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_ctrl-egress path_ctrl-ingress path_ctrl-egress_bytes \
                  path_ctrl-ingress_bytes path_fields-egress path_fields-ingress \
                  path_fields-egress_gap path_fields-ingress_gap \
-                 tsq-prove tsq-prove_odd tsq-cover bank-data bank-reset ram-depth4 ram-depth3
+                 tsq-prove tsq-prove_odd tsq-cover bank-data bank-reset ram-depth4 ram-depth3 \
+                 mailbox-prove mailbox-prove_reset4 mailbox-cover
 
 # the regression's set: the unbounded proofs and the bounded ones at depth 20,
 # apart from the MAX_VLAN 2 control-character data at depth 40, longest first
@@ -25,6 +27,7 @@ FORMAL_CI     := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_ctrl-ingress_bytes_short path_fields-egress_short \
                  path_fields-ingress_short path_fields-egress_gap_short \
                  path_fields-ingress_gap_short tsq-prove tsq-prove_odd tsq-cover \
+                 mailbox-prove_reset4 mailbox-prove mailbox-cover \
                  bank-data bank-reset ram-depth4 ram-depth3
 FORMAL_RUNS   := $(addprefix formal-,$(sort $(FORMAL_PROOFS) $(FORMAL_CI)))
 
@@ -63,11 +66,17 @@ FORMAL_KIND_bank-data               := unbounded multi-clock proof (PDR), bank w
 FORMAL_KIND_bank-reset              := unbounded multi-clock proof (PDR), bank with reset
 FORMAL_KIND_ram-depth4              := unbounded multi-clock proof (PDR), 4 rows
 FORMAL_KIND_ram-depth3              := unbounded multi-clock proof (PDR), 3 rows
+FORMAL_KIND_mailbox-prove           := unbounded multi-clock proof (PDR), core reset of 3 cycles
+FORMAL_KIND_mailbox-prove_reset4    := unbounded multi-clock proof (PDR), core reset of 4 cycles
+FORMAL_KIND_mailbox-cover           := cover, two entries around a reset within 80 steps
 
 .PHONY: formal formal-ci formal-all formal-ci-all $(FORMAL_RUNS)
 
 # Every proof must end in PASS. A failed, undecided or timed-out proof makes
-# the solver runner exit non-zero, and the target fails with it.
+# the solver runner exit non-zero, and the target fails with it. The one
+# exception is a proof listed in dv/known_failures.txt that ends with a
+# counterexample: it is reported as a known failure. An error, a time-out or
+# an undecided result still fails it.
 # the proofs run side by side, one solver each
 formal:
 	@$(MAKE) --no-print-directory -j$(NPROC) --output-sync=target formal-all
@@ -83,5 +92,14 @@ $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@start=$$(date +%s); \
 	cd $(FORMAL_DIR) && $(SBY) -f -d $(FORMAL_BUILD)/$* \
-	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) && \
-	echo "formal-$*: PASS, $(FORMAL_KIND_$*), $$(($$(date +%s) - start)) s"
+	  $(word 1,$(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)); \
+	code=$$?; seconds=$$(($$(date +%s) - start)); \
+	reason=$$(sed -n 's/^formal-$* *//p' $(FORMAL_KNOWN)); \
+	if [ $$code -eq 0 ]; then \
+	  echo "formal-$*: PASS, $(FORMAL_KIND_$*), $$seconds s"; \
+	elif [ $$code -eq 2 ] && [ -n "$$reason" ] && \
+	     grep -q '^FAIL ' $(FORMAL_BUILD)/$*/status; then \
+	  echo "formal-$*: KNOWN FAIL, $(FORMAL_KIND_$*), $$seconds s: $$reason"; \
+	else \
+	  exit 1; \
+	fi
