@@ -117,17 +117,41 @@ The checks below are narrower than their names suggest, or were not run in full.
        and 2. The bytes outside the declared fields are proved to depth 20 (about 13 words) at both settings,
        and the data of control characters and the early bytes to depth 20 at MAX_VLAN 0 and 40 at MAX_VLAN 2.
        The proofs hold only for frames that end with a terminate, and MAX_VLAN 1 has none. The ingress time
-       arithmetic, the tag fields and the mailbox crossing have no proof. make formal also runs the MAX_VLAN
-       0 byte proofs to depth 30, which did not finish on the final design.
+       arithmetic and the tag fields have no proof. The mailbox crossing is proved at one size and fails at
+       the specified core reset length (row Mailbox crossing). make formal also runs the MAX_VLAN 0 byte
+       proofs to depth 30, which did not finish on the final design.
    * - Flip-flop models in the proofs
      - The proofs read flip-flop models of agr_bank and of the latch array behind agr_ram. make formal-ci
        proves each model equal to its RTL, latches and clock gates included, without a bound, for a 2-bit
        bank with and without reset and for 2-bit register files of 3 and 4 rows, with inputs that change
        only after a rising edge. Larger sizes rest on the same argument repeated bit by bit and row by row.
-   * - Mailbox crossing
+   * - Mailbox crossing (make formal-ci)
+     - One agr_tsq_mailbox is proved at its ports without a bound, with both clocks in a multi-clock model.
+       Only SEQ_ID bit 0 and correction bit 8 are driven and the other data bits are tied low. This is
+       sound because every data bit passes the same two banks under the same enables and no control
+       decision reads one. The proof shows that no entry is invented or delivered twice, that entries leave
+       in the order offered, and that an entry offered on a free mailbox is shown on the core side and held
+       until its take unless a reset of either side comes first. The mailbox counts as free from the fifth
+       receive cycle after a reset and from the third receive edge after four core edges past the previous
+       offer, counted from the first core edge that finds the core register empty. The clocks alternate,
+       and either one may rise twice in a row once in four core cycles, which includes every phase of
+       clocks within 100 ppm. Synchronizers are modelled as flip-flops that never go metastable, so the
+       number of synchronizer stages is not checked.
+   * - Mailbox after a core reset of three cycles (make formal-ci)
+     - formal-mailbox-prove holds the core reset for the specified minimum of three cycles of each clock
+       and finds a counterexample, so it is listed in dv/known_failures.txt. An entry accepted in the first
+       receive cycles of the reset leaves a request toggle that the core side samples after its own reset
+       and acknowledges while offline. The receive side sees that acknowledge after it has left the reset.
+       It then refuses an entry on a free mailbox, or frees itself early and loses one entry while the
+       next is delivered twice. With a core reset of four cycles of each clock, formal-mailbox-prove_reset4
+       holds. With two rises of one clock between two of the other at any rate, and so with a free clock
+       ratio, the proof fails at core resets of four and five cycles, because the reset handshake relies on
+       clocks of nearly equal frequency.
+   * - Mailbox checks in simulation
      - The mailbox checker asserts no loss, no duplicate and order at the ports of every agr_tsq_mailbox in
        the queue testbenches and every top-level test. It waives an entry offered during a reset of either
-       side or within 16 cycles after it. A multi-clock proof of the crossing did not finish in 20 minutes.
+       side or within 16 cycles after it, and it does not assert the time in which the mailbox is free
+       again. The drop count of the mailbox has no proof.
    * - Counter read latency
      - tb_agr_regs and tb_agr_regs_p8 check the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles.
        The top-level tests read the counters only after the traffic has settled, so none of them checks
@@ -154,4 +178,6 @@ The checks below are narrower than their names suggest, or were not run in full.
 Failing tests
 =============
 
-No test of make test fails. dv/known_failures.txt lists none.
+No test of make test fails. The proof formal-mailbox-prove of make formal-ci fails with a counterexample
+(row Mailbox after a core reset of three cycles) and is listed in dv/known_failures.txt, which make formal-ci
+reads. A listed proof that ends in an error, a time-out or an undecided result still fails the target.

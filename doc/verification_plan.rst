@@ -17,7 +17,8 @@ scapy through MAC and PCS models, and compares every output word with the transa
 dv/top/model, which was written from the specification alone. Every frame's FCS is checked with zlib's CRC-32,
 and the output pcaps are decoded by tshark with UDP checksum and FCS validation on. Every word must leave
 exactly six cycles after it entered. The hardest units have testbenches of their own in dv/unit, and make
-formal proves the path's stream invariants and the queue's conservation and order.
+formal proves the path's stream invariants, the queue's conservation and order, and the delivery, order and
+free time of one ingress mailbox.
 
 A harness changes the inputs of the design only after it has evaluated the rising clock edge that precedes
 them. The clock gates of agr_bank hold a latch in the clock path, so a harness that changes inputs and raises
@@ -79,7 +80,8 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
      - apb_basic, phc_step, second_rollover, time_of_day, tb_agr_phc
      - irq.step_done
    * - Two-step queue
-     - tsq_egress_line_rate, tsq_line_rate, tsq_pop_race, tsq_depth8, tsq_depth64, tb_agr_tsq, formal tsq
+     - tsq_egress_line_rate, tsq_line_rate, tsq_pop_race, tsq_depth8, tsq_depth64, tb_agr_tsq, formal tsq,
+       formal mailbox
      - queue.full, irq.tsq_push, irq.tsq_drop
    * - Event unit
      - event_pps, event_strobe, event_capture, event_irq
