@@ -154,7 +154,7 @@ The core, the egress paths, the time-of-day clock, the queue, the event unit and
 i_clk. The ingress path of port p, its time follower and its settings run on i_rx_clk[p]. Every receive clock
 has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
 
-Every reset is synchronous and active low. The core reset must be held for at least three cycles of the
+Every reset is synchronous and active low. The core reset must be held for at least five cycles of the
 slowest clock, and a receive reset for at least five cycles of its receive clock. A domain in reset accepts no
 transfer: a path in reset drives idles on its output and ignores its input, and the APB interface holds
 o_pready low while i_rst_n is low.

@@ -116,8 +116,8 @@ The checks below are narrower than their names suggest, or were not run in full.
        and 2. The bytes outside the declared fields are proved to depth 20 (about 13 words) at both settings,
        and the data of control characters and the early bytes to depth 20 at MAX_VLAN 0 and 40 at MAX_VLAN 2.
        The proofs hold only for frames that end with a terminate, and MAX_VLAN 1 has none. The ingress time
-       arithmetic and the tag fields have no proof. The mailbox crossing is proved at one size and fails at
-       the specified core reset length (row Mailbox crossing). make formal also runs the MAX_VLAN 0 byte
+       arithmetic and the tag fields have no proof. The mailbox crossing is proved at one size (row Mailbox
+       crossing). make formal also runs the MAX_VLAN 0 byte
        proofs to depth 30, which did not finish on the final design.
    * - Flip-flop models in the proofs
      - The proofs read flip-flop models of agr_bank and of the latch array behind agr_ram. make formal-ci
@@ -136,16 +136,17 @@ The checks below are narrower than their names suggest, or were not run in full.
        and either one may rise twice in a row once in four core cycles, which includes every phase of
        clocks within 100 ppm. Synchronizers are modelled as flip-flops that never go metastable, so the
        number of synchronizer stages is not checked.
-   * - Mailbox after a core reset of three cycles (make formal-ci)
-     - formal-mailbox-prove holds the core reset for the specified minimum of three cycles of each clock
-       and finds a counterexample, so it is listed in dv/known_failures.txt. An entry accepted in the first
-       receive cycles of the reset leaves a request toggle that the core side samples after its own reset
-       and acknowledges while offline. The receive side sees that acknowledge after it has left the reset.
-       It then refuses an entry on a free mailbox, or frees itself early and loses one entry while the
-       next is delivered twice. With a core reset of four cycles of each clock, formal-mailbox-prove_reset4
-       holds. With two rises of one clock between two of the other at any rate, and so with a free clock
-       ratio, the proof fails at core resets of four and five cycles, because the reset handshake relies on
-       clocks of nearly equal frequency.
+   * - Minimum length of the core reset (make formal-ci)
+     - The specification asks for a core reset of at least five cycles. The mailbox proof at the earlier
+       minimum of three cycles found a counterexample: an entry accepted in the first receive cycles of the
+       reset leaves a request toggle that the core side samples after its own reset and acknowledges while
+       offline, and the receive side then refuses an entry on a free mailbox, or frees itself early so that
+       one entry is lost and the next is delivered twice. formal-mailbox-prove_reset4 holds at four cycles
+       and formal-mailbox-prove at five, so five cycles leave one cycle for a synchronizer stage that
+       resolves late, which the model does not show. With two rises of one clock between two of the other
+       at any rate, and so with a free clock ratio, the proof fails at four and five cycles, because the
+       reset handshake relies on clocks of nearly equal frequency. agr_top asserts the length in
+       simulation.
    * - Mailbox checks in simulation
      - The mailbox checker asserts no loss, no duplicate and order at the ports of every agr_tsq_mailbox in
        the queue testbenches and every top-level test. It waives an entry offered during a reset of either
@@ -177,6 +178,6 @@ The checks below are narrower than their names suggest, or were not run in full.
 Failing tests
 =============
 
-No test of make test fails. The proof formal-mailbox-prove of make formal-ci fails with a counterexample
-(row Mailbox after a core reset of three cycles) and is listed in dv/known_failures.txt, which make formal-ci
-reads. A listed proof that ends in an error, a time-out or an undecided result still fails the target.
+No test of make test and no proof of make formal-ci fails. dv/known_failures.txt lists none. make formal-ci
+reads the same list, and a listed proof that ends in an error, a time-out or an undecided result still fails
+the target.

@@ -417,4 +417,14 @@ module agr_top
       .i_event_epoch(event_capture_epoch)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // five core cycles, so the receive sides clear a mailbox request before the
+  // core side samples it again
+  a_core_reset_length :
+  assert property (@(posedge i_clk) $fell(i_rst_n) |=> !i_rst_n [* 4]);
+`endif
+
 endmodule

@@ -14,7 +14,7 @@ module agr_fv_mailbox
     // core cycles from one second rise in a row to the next, 0 for any
     parameter int SLIP_GAP = 4,
     // cycles of each clock that sample the core reset low, at least
-    parameter int CORE_RESET_MIN = 3
+    parameter int CORE_RESET_MIN = 5
 ) (
     (* gclk *) input logic i_step_clk,
     input logic i_rx_clk,

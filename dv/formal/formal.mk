@@ -66,7 +66,7 @@ FORMAL_KIND_bank-data               := unbounded multi-clock proof (PDR), bank w
 FORMAL_KIND_bank-reset              := unbounded multi-clock proof (PDR), bank with reset
 FORMAL_KIND_ram-depth4              := unbounded multi-clock proof (PDR), 4 rows
 FORMAL_KIND_ram-depth3              := unbounded multi-clock proof (PDR), 3 rows
-FORMAL_KIND_mailbox-prove           := unbounded multi-clock proof (PDR), core reset of 3 cycles
+FORMAL_KIND_mailbox-prove           := unbounded multi-clock proof (PDR), core reset of 5 cycles
 FORMAL_KIND_mailbox-prove_reset4    := unbounded multi-clock proof (PDR), core reset of 4 cycles
 FORMAL_KIND_mailbox-cover           := cover, two entries around a reset within 80 steps
 

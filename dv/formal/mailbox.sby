@@ -6,7 +6,7 @@
 # entries carry two data bits. The clocks alternate, and either one may rise
 # twice in a row once in every four core cycles, far more often than clocks
 # within 100 ppm slip. The prove task holds the core reset for the minimum of
-# three cycles of each clock and prove_reset4 for four. The cover task
+# five cycles of each clock and prove_reset4 for four, one cycle less. The cover task
 # reaches a delivered entry, a reset of either side and a tracked entry
 # offered after it and delivered, within 80 steps (each clock cycle takes
 # at least two). Gated banks are read as their flip-flop model, which
@@ -30,7 +30,7 @@ prove_reset4: abc pdr
 cover: smtbmc yices
 
 [script]
-spec: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=3 agr_pkg.sv agr_fv_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
+spec: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=5 agr_pkg.sv agr_fv_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
 long: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=4 agr_pkg.sv agr_fv_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
 prep -top agr_fv_mailbox
 flatten

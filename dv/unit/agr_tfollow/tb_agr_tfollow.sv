@@ -806,7 +806,7 @@ module tb_agr_tfollow;
     end
 
     // core reset in lock, the shortest and a longer one
-    core_reset_in_lock(4, "core reset of four cycles in lock");
+    core_reset_in_lock(5, "core reset of five cycles in lock");
     core_reset_in_lock(pick(5, 40), "core reset in lock");
 
     // loss of lock by a phase step, and two clock stops

@@ -1165,7 +1165,7 @@ module tb_agr_tsq #(
       rx_items[port].push_back(item);
     end
     while (ts_valid[port] !== 1'b1) @(posedge clk);
-    core_reset(4);
+    core_reset(5);
     // first cycle after the reset: a read, egress and event entries and an offer
     @(posedge clk);
     access (1'b0, A_TAG);

@@ -79,7 +79,7 @@ below.
 | elab | Synthesis reads the whole design and fails on a latch outside the latch register files and the clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
 | coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test, and the cover points of the verification plan, each of which must be hit |
-| formal-ci | The unbounded proofs of the path, the queue and the ingress mailbox, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank and the latch register file equal their RTL. The mailbox proof at the specified core reset of three cycles fails and is listed in dv/known_failures.txt, and the one at four cycles passes |
+| formal-ci | The unbounded proofs of the path, the queue and the ingress mailbox, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank and the latch register file equal their RTL. The mailbox proof holds at the specified core reset of five cycles and at four |
 | formal | Every proof, with the bounded path proofs at MAX_VLAN 0 at depth 30 (not in CI) |
 | synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
 | synth-path | Synthesis of one egress path alone (not in CI) |
