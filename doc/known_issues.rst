@@ -21,8 +21,10 @@ The deviations below are part of the design and are stated in the interface spec
      - Reason
    * - UDP/IPv4 egress insertion over a non-zero originTimestamp leaves with an invalid UDP checksum
      - In some layouts the last old originTimestamp bytes enter the delay line after the checksum has left,
-       and no linear repair exists within six words. The frame is counted as errored and raises
-       ORIGIN_NONZERO.
+       and no linear repair exists within six words. The specification therefore requires a zero
+       originTimestamp for insertion, as a one-step master builds its Sync. A frame that breaks the rule is
+       counted as errored and raises ORIGIN_NONZERO, and its receiver discards it at the checksum check, so
+       the wrong checksum is never taken as good data.
    * - A UDP/IPv4 frame whose originTimestamp is cut after its checksum has left keeps the checksum delta of
        the insert
      - The checksum leaves first and cannot be taken back. Only a frame that already carries a control
