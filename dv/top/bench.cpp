@@ -670,6 +670,17 @@ void Bench::apb_complete(uint32_t rdata, bool err) {
       }
     }
   }
+
+  // a run goes on with the next setup phase in the cycle after this access phase
+  if (apb_run_out_) {
+    apb_run_out_->push_back(ApbRead{apb_addr_, rdata, err, now_fs_});
+    if (!apb_run_.empty()) {
+      apb_addr_ = apb_run_.front();
+      apb_run_.pop_front();
+      apb_done_ = false;
+      apb_state_ = Apb::REQUEST;
+    }
+  }
 }
 
 uint32_t Bench::read(uint32_t addr, bool* err) {
@@ -682,6 +693,16 @@ uint32_t Bench::read(uint32_t addr, bool* err) {
   while (!apb_done_) step();
   if (err) *err = apb_err_;
   return apb_rdata_;
+}
+
+std::vector<ApbRead> Bench::read_run(const std::vector<uint32_t>& addresses) {
+  std::vector<ApbRead> results;
+  if (addresses.empty()) return results;
+  apb_run_.assign(addresses.begin() + 1, addresses.end());
+  apb_run_out_ = &results;
+  read(addresses.front());
+  apb_run_out_ = nullptr;
+  return results;
 }
 
 bool Bench::write(uint32_t addr, uint32_t value, uint32_t strb) {

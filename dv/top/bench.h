@@ -238,6 +238,25 @@ struct CounterRead {
   uint32_t base_value;
 };
 
+// a frame that the model counts, with the edges that bound its counter event
+struct CountRecord {
+  bool ingress = false;
+  int port = 0;
+  int kind = 0;           // 0 edited, 1 skipped, 2 errored
+  std::string name;
+  uint64_t start_fs = 0;  // edge that begins the entry cycle of the start word
+  uint64_t end_fs = 0;    // edge that begins the entry cycle of the word that ends the frame
+  uint64_t out_fs = 0;    // edge that ends the cycle in which that word leaves, 0 if it did not leave
+};
+
+// one read of a back-to-back run
+struct ApbRead {
+  uint32_t addr;
+  uint32_t value;
+  bool err;
+  uint64_t done_fs;  // edge that ends the access cycle
+};
+
 struct Failure {
   std::string text;
 };
@@ -274,6 +293,7 @@ class Bench {
   int core_reset_left() const { return core_reset_left_; }
   int rx_reset_left(int port) const { return rx_reset_left_[port]; }
   void read_counters();                  // reads every counter, checked after the run
+  std::vector<ApbRead> read_run(const std::vector<uint32_t>& addresses);  // no idle cycle between reads
   void mark_fuzzy(uint64_t from, uint64_t to);
 
   // follower time
@@ -282,6 +302,7 @@ class Bench {
   uint64_t last_reset_end_fs(int port, uint64_t time_fs) const;  // latest end of a reset that stops it
   uint32_t lock_count = LOCK_COUNT_RESET;
   std::vector<TimeRecord> time_records;  // filled by finish
+  std::vector<CountRecord> count_records;  // filled by finish
 
   // traffic
   PathState& path(bool ingress, int port) { return paths_[(ingress ? NUM_PORTS : 0) + port]; }
@@ -340,6 +361,7 @@ class Bench {
   void check_path(PathState& path);
   void resolve_ingress_time(PathState& path, Segment& segment);
   void record_times(const PathState& path, const Segment& segment, const agr_model::PathDetail& detail);
+  void record_counts(const PathState& path, const Segment& segment, const agr_model::PathDetail& detail);
   bool ideal_follower(uint64_t time_fs, uint64_t* base, long double* fraction);
   void check_counters();
   void run_tshark();
@@ -381,6 +403,8 @@ class Bench {
   bool apb_done_ = false;
   uint32_t apb_rdata_ = 0;
   bool apb_err_ = false;
+  std::deque<uint32_t> apb_run_;            // reads still to come in a back-to-back run
+  std::vector<ApbRead>* apb_run_out_ = nullptr;
 
   // register-side expectations
   Settings shadow_tx_, shadow_rx_;

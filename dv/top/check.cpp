@@ -295,6 +295,7 @@ void Bench::check_path(PathState& state) {
         [&](size_t index) { return sample(state, segment, index); }, MAX_VLAN);
     const auto& result = detail.result;
     record_times(state, segment, detail);
+    record_counts(state, segment, detail);
     cover_segment(state, segment, detail);
     if (result.out.size() != segment.in.size()) {
       fail(state.name + ": model returned " + std::to_string(result.out.size()) + " words for " +
@@ -725,6 +726,36 @@ void Bench::check_counters() {
                              : "");
       fail(text);
     }
+  }
+}
+
+// The event of an edited or skipped frame cannot come before the word that ends the frame has
+// entered, because a new start in its place would make it errored. An errored frame can be known
+// from its start on.
+void Bench::record_counts(const PathState& state, const Segment& segment, const agr_model::PathDetail& detail) {
+  const std::vector<uint64_t>& times = segment.time_fs;
+  auto begin_of = [&](size_t index) -> uint64_t {
+    if (index == 0) return times.front() > 2 * CORE_PERIOD_FS ? times.front() - 2 * CORE_PERIOD_FS : 0;
+    return times[std::min(index, times.size()) - 1];
+  };
+  for (const agr_model::FrameInfo& frame : detail.frames) {
+    if (frame.count == 0) continue;
+    CountRecord record;
+    record.ingress = state.ingress;
+    record.port = state.port;
+    record.kind = frame.count - 1;
+    record.name = "?";
+    for (const StartInfo& start : segment.starts) {
+      if (start.index == frame.start) record.name = start.name;
+    }
+
+    // the terminate, or the start that cut the frame
+    const bool closed = frame.terminated || frame.cut_by_start;
+    const size_t end = frame.start + 1 + (frame.length + (frame.lane4 ? 4 : 0)) / 8;
+    record.start_fs = begin_of(frame.start);
+    record.end_fs = closed ? begin_of(end) : begin_of(times.size());
+    record.out_fs = closed && end + LATENCY < times.size() ? times[end + LATENCY] : 0;
+    count_records.push_back(record);
   }
 }
 
