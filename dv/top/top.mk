@@ -39,12 +39,17 @@ TOP_TIME_TESTS := time_accuracy_a time_accuracy_b time_accuracy_wander time_resi
                   time_start_lanes time_control_chars time_actions time_ingress \
                   time_stale_stop time_stale_core time_follower_settings
 
+# counter reads in traffic (tests_counters.cpp)
+TOP_COUNTER_TESTS := counter_latency
+
 # a short set on builds of other parameters, each test named BUILD.TEST
 TOP_PARAM_BUILDS := ports1 ports8 vlan1
 TOP_PARAM_SET    := apb_basic egress_l2_add time_ingress line_rate
 TOP_PARAM_TESTS  := $(foreach build,$(TOP_PARAM_BUILDS),$(addprefix $(build).,$(TOP_PARAM_SET)))
+TOP_PARAM_TESTS  += $(addprefix ports1.,$(TOP_COUNTER_TESTS)) $(addprefix ports8.,$(TOP_COUNTER_TESTS))
 
 TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_PARAM_TESTS)
+TOP_TESTS += $(TOP_COUNTER_TESTS)
 
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
