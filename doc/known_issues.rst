@@ -129,9 +129,18 @@ The checks below are narrower than their names suggest, or were not run in full.
        the queue testbenches and every top-level test. It waives an entry offered during a reset of either
        side or within 16 cycles after it. A multi-clock proof of the crossing did not finish in 20 minutes.
    * - Counter read latency
-     - tb_agr_regs and tb_agr_regs_p8 check the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles.
-       The top-level tests read the counters only after the traffic has settled, so none of them checks
-       the bounds.
+     - tb_agr_regs and tb_agr_regs_p8 check the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles at
+       the event inputs of the register file. At the top level, counter_latency reads the counters singly
+       and in back-to-back runs while edited, skipped and errored frames flow on every path, at one, four and
+       eight ports, and checks every value against both bounds and the ingress crossing of five core cycles.
+       The specification gives the bounds from the path's event pulse, which no port shows. The test takes
+       the cycle in which the word that ends the frame leaves the path as the latest cycle of the pulse, and
+       the cycle in which that word enters (the start word for an errored frame) as the earliest. A value
+       between the two limits passes, so an event raised early within its frame is not found. The test
+       prints the tightest bound that its values would still meet: 6, 24 and 47 cycles against 7, 25 and 49
+       at one, four and eight ports (make top-test-ports1.counter_latency, make top-test-counter_latency,
+       make top-test-ports8.counter_latency), and at most 24 at four ports for seeds 1 to 6 (make
+       top-test-counter_latency TOP_SEED=N). No counter is read in traffic across a reset or a wrap.
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
      - Met as a signed mean (at most 0.12 ns, tests time_accuracy_a, time_accuracy_b and
        time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. The tests run at

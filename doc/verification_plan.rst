@@ -56,6 +56,9 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
    * - Counting
      - tsq_counters, runts, displaced, ingress_actions, tb_agr_regs
      - count.DIR.edited, count.DIR.skipped, count.DIR.errored
+   * - Counter read latency in traffic, with and without back-to-back reads
+     - counter_latency (also at one and eight ports), tb_agr_regs, tb_agr_regs_p8
+     - count.DIR.edited, count.DIR.skipped, count.DIR.errored
    * - correctionField split across two words
      - start_lanes, time_start_lanes, tb_agr_path
      - split.DIR.correction
