@@ -874,8 +874,10 @@ sum back. A counter read takes the array's read port in its access cycle, and th
 A row is therefore visited every 3 × NUM_PORTS cycles, and at least once in every 6 × NUM_PORTS cycles while
 counter reads run back to back.
 
-An egress event shows in a counter read whose access cycle starts 6 × NUM_PORTS + 1 or more core cycles after
-the cycle of its o_events pulse. When no counter read has its access cycle in that time, 3 × NUM_PORTS + 1
+A path gives the event of a frame on o_events after the word that ends the frame (its terminate, or the start
+that cuts it) has entered the path, and no later than the cycle in which that word leaves it. An egress event
+shows in a counter read whose access cycle starts 6 × NUM_PORTS + 1 or more core cycles after the cycle of its
+o_events pulse. When no counter read has its access cycle in that time, 3 × NUM_PORTS + 1
 cycles are enough. An ingress event first crosses into the core, which takes at most five core cycles after
 the receive edge that ends its pulse. No count is lost while the events of each egress path are at least
 three core cycles apart and those of each ingress path at least three receive cycles apart. A path gives at

@@ -159,10 +159,10 @@ The checks below are narrower than their names suggest, or were not run in full.
        the event inputs of the register file. At the top level, counter_latency reads the counters singly
        and in back-to-back runs while edited, skipped and errored frames flow on every path, at one, four and
        eight ports, and checks every value against both bounds and the ingress crossing of five core cycles.
-       The specification gives the bounds from the path's event pulse, which no port shows. The test takes
-       the cycle in which the word that ends the frame leaves the path as the latest cycle of the pulse, and
-       the cycle in which that word enters (the start word for an errored frame) as the earliest. A value
-       between the two limits passes, so an event raised early within its frame is not found. The test
+       The specification gives the bounds from the path's event pulse, which no port shows, and places that
+       pulse between the entry and the exit of the word that ends the frame. The test takes those two cycles
+       as the limits of the pulse (with the start word as the earliest for an errored frame), so a pulse
+       that moves within them is not found. The test
        prints the tightest bound that its values would still meet: 6, 24 and 47 cycles against 7, 25 and 49
        at one, four and eight ports (make top-test-ports1.counter_latency, make top-test-counter_latency,
        make top-test-ports8.counter_latency), and at most 24 at four ports for seeds 1 to 6 (make
