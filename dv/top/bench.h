@@ -269,6 +269,8 @@ class Bench {
   bool commit(int port, const Settings& tx, const Settings& rx, bool expect_rx = true);
   void write_shadow(int port, const Settings& tx, const Settings& rx);
   bool commit_go(int port, const Settings& tx, const Settings& rx, bool expect_rx);
+  // settings history from the given time in ps, for a test that drives a commit of its own
+  void settings_change(bool ingress, int port, uint64_t time, bool valid, const Settings& settings);
   bool rx_in_reset(int port) const { return !rx_rst_high_[port]; }
   bool core_in_reset() const { return !core_rst_high_; }
   int core_reset_left() const { return core_reset_left_; }
@@ -335,7 +337,6 @@ class Bench {
   Word read_out(const PathState& path) const;
   uint64_t edge_time(const Clock& clock, bool rising) const;
   void apb_complete(uint32_t rdata, bool err);
-  void settings_change(bool ingress, int port, uint64_t time, bool valid, const Settings& settings);
   agr_model::Sample sample(const PathState& path, const Segment& segment, size_t index);
   void check_path(PathState& path);
   void resolve_ingress_time(PathState& path, Segment& segment);

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "placement.h"
 
 using namespace bench;
 
@@ -787,26 +788,6 @@ void test_time_ingress(Bench& b) {
 constexpr int STALE_LAST = 8;
 constexpr uint64_t STALE_STOP_FS = 10 * US_FS;
 
-struct StaleTrial {
-  int port = 0;
-  int cycle = 0;
-  bool stop = false;
-  size_t send_id = 0;
-  uint64_t event_fs = 0;  // last receive edge before the stop, or the core edge that samples the reset
-};
-
-// queues a frame on an idle ingress path so that its start word is driven in receive cycle word
-size_t place_frame(Bench& b, int port, const Frame& frame, uint64_t word, bool lane4) {
-  PathState& path = b.path(true, port);
-  Send send;
-  send.frame = frame;
-  send.lane4 = lane4 ? 1 : 0;
-  const int64_t target = static_cast<int64_t>(8 * word) + (lane4 ? 4 : 0);
-  send.extra_gap = static_cast<int>(target - path.last_term - 8);
-  b.send(true, port, send);
-  return path.sends.size() + path.queue.size() - 1;
-}
-
 bool wait_port_lock(Bench& b, int port, uint64_t limit_fs, const std::string& what) {
   const uint64_t end = b.now_fs() + limit_fs;
   while (!((b.read(REG_PORT_STATUS) >> (8 + port)) & 1)) {
@@ -818,16 +799,6 @@ bool wait_port_lock(Bench& b, int port, uint64_t limit_fs, const std::string& wh
     b.run_core(16);
   }
   return true;
-}
-
-// receive cycle of a trial's start counted from its event, from the recorded edges
-int stale_cycle(const StaleTrial& trial, const Segment& segment, size_t index) {
-  const uint64_t capture = segment.time_fs[index];
-  int edges = 0;
-  for (size_t k = 0; k <= index; ++k) {
-    if (segment.time_fs[k] > trial.event_fs && segment.time_fs[k] <= capture) edges++;
-  }
-  return edges - 1;
 }
 
 void check_stale(Bench& b, const std::vector<StaleTrial>& trials) {
