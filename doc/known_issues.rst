@@ -154,4 +154,16 @@ The checks below are narrower than their names suggest, or were not run in full.
 Failing tests
 =============
 
-No test of make test fails. dv/known_failures.txt lists none.
+The test below fails and is listed in dv/known_failures.txt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Failure
+   * - commit_late_copy
+     - A commit is dropped by the timer while the port's receive clock is stopped. A frame sampled in
+       receive cycle 0 or 1 after the clock resumes is handled with valid settings, which are those from
+       before the drop or the late copy of a shadow written after the drop. The specification requires every
+       such frame to leave with the error character and count as errored. Cycles 2 to 7 behave as specified.

@@ -92,6 +92,10 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
        tsq_reset_rx3, time_rx_reset, time_core_reset
      - reset.core.mid_traffic, reset.core.access_first_cycle, reset.rx.mid_traffic,
        reset.rx.start_first_cycle
+   * - Settings commit, dropped commits and the late copy of a commit dropped while the receive clock is
+       stopped
+     - commit_late_copy, reset_rx0 to reset_rx3, time_actions, time_follower_settings
+     - irq.commit_drop, commit.drop_stopped
    * - Clock-gated banks
      - tb_agr_bank, and the assertions of agr_bank in every simulation
      - (every simulation)
@@ -143,3 +147,6 @@ frame point exists once per direction.
      - An APB access is under way in the first cycle after the core reset ends
    * - reset.rx.start_first_cycle
      - A start word is driven on i_rx_pcs in the first receive cycle after the receive reset ends
+   * - commit.drop_stopped
+     - A commit is dropped by the timer while the port's receive clock is stopped, and a frame is sampled in
+       the receive cycle aimed at, 0 to 7 after the clock resumes

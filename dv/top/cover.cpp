@@ -54,6 +54,7 @@ std::vector<std::string> declare() {
   list.push_back("reset.core.access_first_cycle");
   list.push_back("reset.rx.mid_traffic");
   list.push_back("reset.rx.start_first_cycle");
+  list.push_back("commit.drop_stopped");
   return list;
 }
 

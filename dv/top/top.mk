@@ -44,7 +44,10 @@ TOP_PARAM_BUILDS := ports1 ports8 vlan1
 TOP_PARAM_SET    := apb_basic egress_l2_add time_ingress line_rate
 TOP_PARAM_TESTS  := $(foreach build,$(TOP_PARAM_BUILDS),$(addprefix $(build).,$(TOP_PARAM_SET)))
 
-TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_PARAM_TESTS)
+# settings commit tests (tests_commit.cpp)
+TOP_COMMIT_TESTS := commit_late_copy
+
+TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_COMMIT_TESTS) $(TOP_PARAM_TESTS)
 
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
