@@ -48,7 +48,10 @@ TOP_PARAM_SET    := apb_basic egress_l2_add time_ingress line_rate
 TOP_PARAM_TESTS  := $(foreach build,$(TOP_PARAM_BUILDS),$(addprefix $(build).,$(TOP_PARAM_SET)))
 TOP_PARAM_TESTS  += $(addprefix ports1.,$(TOP_COUNTER_TESTS)) $(addprefix ports8.,$(TOP_COUNTER_TESTS))
 
-TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_PARAM_TESTS)
+# settings commit tests (tests_commit.cpp)
+TOP_COMMIT_TESTS := commit_late_copy
+
+TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_COMMIT_TESTS) $(TOP_PARAM_TESTS)
 TOP_TESTS += $(TOP_COUNTER_TESTS)
 
 # tests that the regression also runs under plain Verilator
