@@ -843,7 +843,8 @@ a commit is in progress SET_COMMIT.BUSY is set and every write to the shadow, to
 or to SET_COMMIT is refused with PSLVERR.
 
 The ingress part is dropped at once, without waiting, when the port's receive domain is in reset or when the
-handshake has not completed within 256 core cycles. The port's bit in RX_DROPPED and the COMMIT_DROP interrupt
+handshake has not completed within 256 core cycles. The handshake completes when the acknowledge has fallen
+again after the request, so a receive clock that stops after the copy also drops the commit. The port's bit in RX_DROPPED and the COMMIT_DROP interrupt
 cause are then set and BUSY clears. A dropped ingress part leaves the port's ingress settings invalid until a
 later commit to that port completes.
 

@@ -154,6 +154,12 @@ The checks below are narrower than their names suggest, or were not run in full.
        the queue testbenches and every top-level test. It waives an entry offered during a reset of either
        side or within 16 cycles after it, and it does not assert the time in which the mailbox is free
        again. The drop count of the mailbox has no proof.
+   * - Ingress settings in the top-level harness
+     - The harness gives a frame the settings in force at its sample edge and does not apply the rule that
+       they must stay valid through the sixth receive cycle after it. It records a commit from its GO write
+       and a drop only when BUSY reads low. The existing tests sample no frame with an action that needs no
+       time within six receive cycles before a core reset or a drop, so the rule is exercised only by
+       commit_late_copy, which records the drop before the receive clock resumes, and by tb_agr_path.
    * - Counter read latency
      - tb_agr_regs and tb_agr_regs_p8 check the bounds of 3 × NUM_PORTS + 1 and 6 × NUM_PORTS + 1 cycles at
        the event inputs of the register file. At the top level, counter_latency reads the counters singly
