@@ -212,6 +212,9 @@ module agr_tfollow
   // Both gains shift the error right, rounding half up through the carry-in.
   logic [SHIFT_W-1:0] kp_used;
   logic [SHIFT_W-1:0] ki_used;
+  logic [SHIFT_W-1:0] kp_offset;
+  logic [SHIFT_W-1:0] ki_offset;
+  logic signed [INTEG_TERM_W:0] err_integ;
   logic signed [INCR_W:0] prop_wide;
   logic signed [INTEG_TERM_W:0] integ_wide;
   logic signed [INCR_W-1:0] prop_term;
@@ -231,12 +234,18 @@ module agr_tfollow
 
   assign kp_used = i_kp_copy;
   assign ki_used = ki_shift;
-  assign prop_copy = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
-  assign prop_reset = (INCR_W + 1)'($signed(
-      {err_r, {ERR_LSB{1'b0}}, 1'b0}
-  ) >>> TF_CFG_RESET.kp_shift);
+
+  // The shifters count from the smallest shifts, so they carry only the
+  // error bits that a shift of 3 or 10 and more can reach. Bit 0 of each
+  // result is the rounding half.
+  assign kp_offset = kp_used - KP_SHIFT_MIN;
+  assign ki_offset = ki_used - KI_SHIFT_MIN;
+  assign prop_copy = (INCR_W + 1)'(err_r >>> kp_offset);
+  assign prop_reset = (INCR_W + 1)'(err_r >>> (TF_CFG_RESET.kp_shift - KP_SHIFT_MIN));
   assign prop_wide = i_cfg_valid ? prop_copy : prop_reset;
-  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
+
+  assign err_integ = err_r[ERR_W-1:int'(KI_SHIFT_MIN)-1];
+  assign integ_wide = err_integ >>> ki_offset;
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
   assign prop_term = loop_run ? prop_wide[INCR_W:1] : '0;
