@@ -277,10 +277,13 @@ module agr_tfollow
   // Exponential average of the error over 512 cycles, in 2^-12 ns. It spans
   // the loop response to a step of the sampling phase, which a beat of the
   // two clocks brings, so that step does not break lock.
+  localparam int BOUND_LSB = LOCK_LSB - FILTER_DROP;
+  localparam int BOUND_MSB = BOUND_LSB + LOCK_W - 1;
+
   logic signed [FILTER_W-1:0] err_coarse;
   logic signed [FILTER_W-1:0] filter_step;
   logic [FILTER_W-1:0] filter_mag;
-  logic [FILTER_W-1:0] bound;
+  logic [LOCK_W:0] mag_bound_bits;
   logic in_bound;
   logic count_zero;
   logic [COUNT_W-1:0] lock_start;
@@ -290,10 +293,16 @@ module agr_tfollow
       >>> FILTER_SHIFT);
   assign filter_nxt = loop_run ? filter_r + filter_step : '0;
 
-  // |filter| <= bound, with the ones' complement for a negative value
+  // |filter| <= bound, with the ones' complement for a negative value.
+  // The bound has no bits below bit 4 and none above bit 11, so a negative
+  // value or any of bits 3:0 of the magnitude counts as one half step above
+  // the bits that are compared.
   assign filter_mag = filter_r ^ {FILTER_W{filter_r[FILTER_W-1]}};
-  assign bound = FILTER_W'({lock_bound, {(LOCK_LSB - FILTER_DROP) {1'b0}}});
-  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < bound) : (filter_mag <= bound);
+  assign mag_bound_bits = {
+    filter_mag[BOUND_MSB:BOUND_LSB], filter_r[FILTER_W-1] | (|filter_mag[BOUND_LSB-1:0])
+  };
+  assign in_bound = (filter_mag[FILTER_W-2:BOUND_MSB+1] == '0)
+      && (mag_bound_bits <= {lock_bound, 1'b0});
   assign count_zero = count_r == '0;
   assign lock_start = COUNT_W'({lock_count, {LOCK_LSB{1'b0}}});
 
@@ -506,6 +515,14 @@ module agr_tfollow
   assert property (disable iff (!ctrl_rst_n) incr > INCR_W'(100_000));
   a_align_no_carry :
   assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
+
+  // the bound compare on bits 11:4 against the full compare of the magnitude
+  logic [FILTER_W-1:0] bound_full;
+  assign bound_full = FILTER_W'({lock_bound, {BOUND_LSB{1'b0}}});
+
+  a_bound_compare :
+  assert property (disable iff (!ctrl_rst_n) in_bound
+      == (filter_r[FILTER_W-1] ? (filter_mag < bound_full) : (filter_mag <= bound_full)));
 `endif
 
 endmodule
