@@ -62,13 +62,18 @@ module agr_tfollow
   // cycles of proportional-only pull-in after the phase set, minus one
   localparam logic [COUNT_W-1:0] SETTLE_CYCLES = 16'd511;
 
+  // The request state has a bit of its own, which drives o_snap_req, and the
+  // two loop states share one.
   typedef enum logic [2:0] {
-    ST_WAIT   = 3'd0,
-    ST_REQ    = 3'd1,
-    ST_ALIGN  = 3'd2,
-    ST_SETTLE = 3'd3,
-    ST_TRACK  = 3'd4
+    ST_WAIT   = 3'b000,
+    ST_ALIGN  = 3'b001,
+    ST_SETTLE = 3'b010,
+    ST_TRACK  = 3'b011,
+    ST_REQ    = 3'b100
   } state_e;
+
+  localparam int STATE_LOOP_BIT = 1;
+  localparam int STATE_REQ_BIT = 2;
 
   // ==========================================================================
   // Crossings from the core
@@ -140,7 +145,7 @@ module agr_tfollow
   logic ctrl_rst_n;
 
   state_e state_r, state_nxt;
-  logic snap_req_r, snap_req_nxt;
+  logic  snap_req;
   corr_t time_r;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
   logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
@@ -153,7 +158,8 @@ module agr_tfollow
 
   // the loop runs from the phase set on
   logic loop_run;
-  assign loop_run = (state_r == ST_SETTLE) || (state_r == ST_TRACK);
+  assign loop_run = state_r[STATE_LOOP_BIT];
+  assign snap_req = state_r[STATE_REQ_BIT];
 
   // ==========================================================================
   // Coarse compare
@@ -256,11 +262,11 @@ module agr_tfollow
   assign integ_sum = (INTEG_TERM_W + 2)'(integ_r) + (INTEG_TERM_W + 2)'(integ_term)
       + (INTEG_TERM_W + 2)'({1'b0, integ_wide[0]});
 
+  // Cleared outside TRACK. REQ, ALIGN and SETTLE are reached only through
+  // WAIT, where it is already cleared, so this equals holding it there.
   always_comb begin
-    integ_nxt = integ_r;
-    if (state_r == ST_WAIT) begin
-      integ_nxt = '0;
-    end else if (state_r == ST_TRACK) begin
+    integ_nxt = '0;
+    if (state_r == ST_TRACK) begin
       if (integ_sum > (INTEG_TERM_W + 2)'($signed({1'b0, {(INTEG_W - 1) {1'b1}}}))) begin
         integ_nxt = {1'b0, {(INTEG_W - 1) {1'b1}}};
       end else if (integ_sum < (INTEG_TERM_W + 2)'($signed({1'b1, {(INTEG_W - 1) {1'b0}}}))) begin
@@ -315,26 +321,22 @@ module agr_tfollow
   logic [LOW_W:0] low_sum;
 
   always_comb begin
-    state_nxt    = state_r;
-    snap_req_nxt = 1'b0;
-    count_nxt    = '0;
-    locked_nxt   = 1'b0;
-    load         = 1'b0;
-    align        = 1'b0;
+    state_nxt  = state_r;
+    count_nxt  = '0;
+    locked_nxt = 1'b0;
+    load       = 1'b0;
+    align      = 1'b0;
 
     unique case (state_r)
       ST_WAIT: begin
         if (!ack_sync) begin
-          state_nxt    = ST_REQ;
-          snap_req_nxt = 1'b1;
+          state_nxt = ST_REQ;
         end
       end
       ST_REQ: begin
-        snap_req_nxt = 1'b1;
         if (ack_sync) begin
-          load         = 1'b1;
-          snap_req_nxt = 1'b0;
-          state_nxt    = ST_ALIGN;
+          load      = 1'b1;
+          state_nxt = ST_ALIGN;
         end
       end
       ST_ALIGN: begin
@@ -429,30 +431,28 @@ module agr_tfollow
 
   always_ff @(posedge i_clk) begin
     if (!ctrl_rst_n) begin
-      state_r    <= ST_WAIT;
-      snap_req_r <= 1'b0;
-      integ_r    <= '0;
-      err_r      <= '0;
-      slip_r     <= 1'b0;
-      filter_r   <= '0;
-      count_r    <= '0;
-      locked_r   <= 1'b0;
+      state_r  <= ST_WAIT;
+      integ_r  <= '0;
+      err_r    <= '0;
+      slip_r   <= 1'b0;
+      filter_r <= '0;
+      count_r  <= '0;
+      locked_r <= 1'b0;
     end else begin
-      state_r    <= state_nxt;
-      snap_req_r <= snap_req_nxt;
-      integ_r    <= integ_nxt;
-      err_r      <= err_nxt;
-      slip_r     <= slip_nxt;
-      filter_r   <= filter_nxt;
-      count_r    <= count_nxt;
-      locked_r   <= locked_nxt;
+      state_r  <= state_nxt;
+      integ_r  <= integ_nxt;
+      err_r    <= err_nxt;
+      slip_r   <= slip_nxt;
+      filter_r <= filter_nxt;
+      count_r  <= count_nxt;
+      locked_r <= locked_nxt;
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign o_snap_req  = snap_req_r;
+  assign o_snap_req  = snap_req;
   assign o_heartbeat = time_r[HEARTBEAT_BIT];
   assign o_time      = time_r;
   assign o_locked    = locked_r;
@@ -470,15 +470,23 @@ module agr_tfollow
     past_valid_r <= i_rst_n;
   end
 
-  // handshake order
+  // state bits
+  a_state_legal :
+  assert property (disable iff (!ctrl_rst_n) state_r inside {ST_WAIT, ST_REQ, ST_ALIGN, ST_SETTLE,
+                                                             ST_TRACK});
   a_req_state :
-  assert property (disable iff (!ctrl_rst_n) snap_req_r |-> state_r == ST_REQ);
+  assert property (disable iff (!ctrl_rst_n) snap_req == (state_r == ST_REQ));
+  a_loop_states :
+  assert property (disable iff (!ctrl_rst_n)
+      loop_run == (state_r == ST_SETTLE || state_r == ST_TRACK));
+
+  // handshake order
   a_req_held :
-  assert property (disable iff (!ctrl_rst_n) snap_req_r && !ack_sync |=> snap_req_r);
+  assert property (disable iff (!ctrl_rst_n) snap_req && !ack_sync |=> snap_req);
   a_req_after_ack_low :
-  assert property (disable iff (!ctrl_rst_n) $rose(snap_req_r) |-> !$past(ack_sync));
+  assert property (disable iff (!ctrl_rst_n) $rose(snap_req) |-> !$past(ack_sync));
   a_load_on_ack :
-  assert property (disable iff (!ctrl_rst_n) load |-> snap_req_r && ack_sync);
+  assert property (disable iff (!ctrl_rst_n) load |-> snap_req && ack_sync);
 
   // hold and lock
   a_no_lock_in_hold :
@@ -488,7 +496,7 @@ module agr_tfollow
   a_lock_after_count :
   assert property (disable iff (!ctrl_rst_n) $rose(locked_r) |-> $past(count_zero && in_bound));
   a_lock_reset :
-  assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
+  assert property (!ctrl_rst_n |=> !locked_r && !snap_req);
 
   // counter monotonic modulo wrap, by exactly the increment
   corr_t time_past_r;
@@ -513,6 +521,9 @@ module agr_tfollow
       kp_shift == (i_cfg_valid ? i_kp_copy : TF_CFG_RESET.kp_shift));
   a_incr_range :
   assert property (disable iff (!ctrl_rst_n) incr > INCR_W'(100_000));
+  a_integ_idle :
+  assert property (disable iff (!ctrl_rst_n)
+      state_r inside {ST_REQ, ST_ALIGN, ST_SETTLE} |-> integ_r == '0);
   a_align_no_carry :
   assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
 
