@@ -62,13 +62,18 @@ module agr_tfollow
   // cycles of proportional-only pull-in after the phase set, minus one
   localparam logic [COUNT_W-1:0] SETTLE_CYCLES = 16'd511;
 
+  // The request state has a bit of its own, which drives o_snap_req, and the
+  // two loop states share one.
   typedef enum logic [2:0] {
-    ST_WAIT   = 3'd0,
-    ST_REQ    = 3'd1,
-    ST_ALIGN  = 3'd2,
-    ST_SETTLE = 3'd3,
-    ST_TRACK  = 3'd4
+    ST_WAIT   = 3'b000,
+    ST_ALIGN  = 3'b001,
+    ST_SETTLE = 3'b010,
+    ST_TRACK  = 3'b011,
+    ST_REQ    = 3'b100
   } state_e;
+
+  localparam int STATE_LOOP_BIT = 1;
+  localparam int STATE_REQ_BIT = 2;
 
   // ==========================================================================
   // Crossings from the core
@@ -140,7 +145,7 @@ module agr_tfollow
   logic ctrl_rst_n;
 
   state_e state_r, state_nxt;
-  logic snap_req_r, snap_req_nxt;
+  logic  snap_req;
   corr_t time_r;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
   logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
@@ -153,7 +158,8 @@ module agr_tfollow
 
   // the loop runs from the phase set on
   logic loop_run;
-  assign loop_run = (state_r == ST_SETTLE) || (state_r == ST_TRACK);
+  assign loop_run = state_r[STATE_LOOP_BIT];
+  assign snap_req = state_r[STATE_REQ_BIT];
 
   // ==========================================================================
   // Coarse compare
@@ -212,6 +218,9 @@ module agr_tfollow
   // Both gains shift the error right, rounding half up through the carry-in.
   logic [SHIFT_W-1:0] kp_used;
   logic [SHIFT_W-1:0] ki_used;
+  logic [SHIFT_W-1:0] kp_offset;
+  logic [SHIFT_W-1:0] ki_offset;
+  logic signed [INTEG_TERM_W:0] err_integ;
   logic signed [INCR_W:0] prop_wide;
   logic signed [INTEG_TERM_W:0] integ_wide;
   logic signed [INCR_W-1:0] prop_term;
@@ -231,12 +240,18 @@ module agr_tfollow
 
   assign kp_used = i_kp_copy;
   assign ki_used = ki_shift;
-  assign prop_copy = (INCR_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> kp_used);
-  assign prop_reset = (INCR_W + 1)'($signed(
-      {err_r, {ERR_LSB{1'b0}}, 1'b0}
-  ) >>> TF_CFG_RESET.kp_shift);
+
+  // The shifters count from the smallest shifts, so they carry only the
+  // error bits that a shift of 3 or 10 and more can reach. Bit 0 of each
+  // result is the rounding half.
+  assign kp_offset = kp_used - KP_SHIFT_MIN;
+  assign ki_offset = ki_used - KI_SHIFT_MIN;
+  assign prop_copy = (INCR_W + 1)'(err_r >>> kp_offset);
+  assign prop_reset = (INCR_W + 1)'(err_r >>> (TF_CFG_RESET.kp_shift - KP_SHIFT_MIN));
   assign prop_wide = i_cfg_valid ? prop_copy : prop_reset;
-  assign integ_wide = (INTEG_TERM_W + 1)'($signed({err_r, {ERR_LSB{1'b0}}, 1'b0}) >>> ki_used);
+
+  assign err_integ = err_r[ERR_W-1:int'(KI_SHIFT_MIN)-1];
+  assign integ_wide = err_integ >>> ki_offset;
 
   // the error is at most 2^19, so a shift by 3 or more fits the increment
   assign prop_term = loop_run ? prop_wide[INCR_W:1] : '0;
@@ -247,11 +262,11 @@ module agr_tfollow
   assign integ_sum = (INTEG_TERM_W + 2)'(integ_r) + (INTEG_TERM_W + 2)'(integ_term)
       + (INTEG_TERM_W + 2)'({1'b0, integ_wide[0]});
 
+  // Cleared outside TRACK. REQ, ALIGN and SETTLE are reached only through
+  // WAIT, where it is already cleared, so this equals holding it there.
   always_comb begin
-    integ_nxt = integ_r;
-    if (state_r == ST_WAIT) begin
-      integ_nxt = '0;
-    end else if (state_r == ST_TRACK) begin
+    integ_nxt = '0;
+    if (state_r == ST_TRACK) begin
       if (integ_sum > (INTEG_TERM_W + 2)'($signed({1'b0, {(INTEG_W - 1) {1'b1}}}))) begin
         integ_nxt = {1'b0, {(INTEG_W - 1) {1'b1}}};
       end else if (integ_sum < (INTEG_TERM_W + 2)'($signed({1'b1, {(INTEG_W - 1) {1'b0}}}))) begin
@@ -268,10 +283,13 @@ module agr_tfollow
   // Exponential average of the error over 512 cycles, in 2^-12 ns. It spans
   // the loop response to a step of the sampling phase, which a beat of the
   // two clocks brings, so that step does not break lock.
+  localparam int BOUND_LSB = LOCK_LSB - FILTER_DROP;
+  localparam int BOUND_MSB = BOUND_LSB + LOCK_W - 1;
+
   logic signed [FILTER_W-1:0] err_coarse;
   logic signed [FILTER_W-1:0] filter_step;
   logic [FILTER_W-1:0] filter_mag;
-  logic [FILTER_W-1:0] bound;
+  logic [LOCK_W:0] mag_bound_bits;
   logic in_bound;
   logic count_zero;
   logic [COUNT_W-1:0] lock_start;
@@ -281,10 +299,16 @@ module agr_tfollow
       >>> FILTER_SHIFT);
   assign filter_nxt = loop_run ? filter_r + filter_step : '0;
 
-  // |filter| <= bound, with the ones' complement for a negative value
+  // |filter| <= bound, with the ones' complement for a negative value.
+  // The bound has no bits below bit 4 and none above bit 11, so a negative
+  // value or any of bits 3:0 of the magnitude counts as one half step above
+  // the bits that are compared.
   assign filter_mag = filter_r ^ {FILTER_W{filter_r[FILTER_W-1]}};
-  assign bound = FILTER_W'({lock_bound, {(LOCK_LSB - FILTER_DROP) {1'b0}}});
-  assign in_bound = filter_r[FILTER_W-1] ? (filter_mag < bound) : (filter_mag <= bound);
+  assign mag_bound_bits = {
+    filter_mag[BOUND_MSB:BOUND_LSB], filter_r[FILTER_W-1] | (|filter_mag[BOUND_LSB-1:0])
+  };
+  assign in_bound = (filter_mag[FILTER_W-2:BOUND_MSB+1] == '0)
+      && (mag_bound_bits <= {lock_bound, 1'b0});
   assign count_zero = count_r == '0;
   assign lock_start = COUNT_W'({lock_count, {LOCK_LSB{1'b0}}});
 
@@ -297,26 +321,22 @@ module agr_tfollow
   logic [LOW_W:0] low_sum;
 
   always_comb begin
-    state_nxt    = state_r;
-    snap_req_nxt = 1'b0;
-    count_nxt    = '0;
-    locked_nxt   = 1'b0;
-    load         = 1'b0;
-    align        = 1'b0;
+    state_nxt  = state_r;
+    count_nxt  = '0;
+    locked_nxt = 1'b0;
+    load       = 1'b0;
+    align      = 1'b0;
 
     unique case (state_r)
       ST_WAIT: begin
         if (!ack_sync) begin
-          state_nxt    = ST_REQ;
-          snap_req_nxt = 1'b1;
+          state_nxt = ST_REQ;
         end
       end
       ST_REQ: begin
-        snap_req_nxt = 1'b1;
         if (ack_sync) begin
-          load         = 1'b1;
-          snap_req_nxt = 1'b0;
-          state_nxt    = ST_ALIGN;
+          load      = 1'b1;
+          state_nxt = ST_ALIGN;
         end
       end
       ST_ALIGN: begin
@@ -411,30 +431,28 @@ module agr_tfollow
 
   always_ff @(posedge i_clk) begin
     if (!ctrl_rst_n) begin
-      state_r    <= ST_WAIT;
-      snap_req_r <= 1'b0;
-      integ_r    <= '0;
-      err_r      <= '0;
-      slip_r     <= 1'b0;
-      filter_r   <= '0;
-      count_r    <= '0;
-      locked_r   <= 1'b0;
+      state_r  <= ST_WAIT;
+      integ_r  <= '0;
+      err_r    <= '0;
+      slip_r   <= 1'b0;
+      filter_r <= '0;
+      count_r  <= '0;
+      locked_r <= 1'b0;
     end else begin
-      state_r    <= state_nxt;
-      snap_req_r <= snap_req_nxt;
-      integ_r    <= integ_nxt;
-      err_r      <= err_nxt;
-      slip_r     <= slip_nxt;
-      filter_r   <= filter_nxt;
-      count_r    <= count_nxt;
-      locked_r   <= locked_nxt;
+      state_r  <= state_nxt;
+      integ_r  <= integ_nxt;
+      err_r    <= err_nxt;
+      slip_r   <= slip_nxt;
+      filter_r <= filter_nxt;
+      count_r  <= count_nxt;
+      locked_r <= locked_nxt;
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign o_snap_req  = snap_req_r;
+  assign o_snap_req  = snap_req;
   assign o_heartbeat = time_r[HEARTBEAT_BIT];
   assign o_time      = time_r;
   assign o_locked    = locked_r;
@@ -452,15 +470,23 @@ module agr_tfollow
     past_valid_r <= i_rst_n;
   end
 
-  // handshake order
+  // state bits
+  a_state_legal :
+  assert property (disable iff (!ctrl_rst_n) state_r inside {ST_WAIT, ST_REQ, ST_ALIGN, ST_SETTLE,
+                                                             ST_TRACK});
   a_req_state :
-  assert property (disable iff (!ctrl_rst_n) snap_req_r |-> state_r == ST_REQ);
+  assert property (disable iff (!ctrl_rst_n) snap_req == (state_r == ST_REQ));
+  a_loop_states :
+  assert property (disable iff (!ctrl_rst_n)
+      loop_run == (state_r == ST_SETTLE || state_r == ST_TRACK));
+
+  // handshake order
   a_req_held :
-  assert property (disable iff (!ctrl_rst_n) snap_req_r && !ack_sync |=> snap_req_r);
+  assert property (disable iff (!ctrl_rst_n) snap_req && !ack_sync |=> snap_req);
   a_req_after_ack_low :
-  assert property (disable iff (!ctrl_rst_n) $rose(snap_req_r) |-> !$past(ack_sync));
+  assert property (disable iff (!ctrl_rst_n) $rose(snap_req) |-> !$past(ack_sync));
   a_load_on_ack :
-  assert property (disable iff (!ctrl_rst_n) load |-> snap_req_r && ack_sync);
+  assert property (disable iff (!ctrl_rst_n) load |-> snap_req && ack_sync);
 
   // hold and lock
   a_no_lock_in_hold :
@@ -470,7 +496,7 @@ module agr_tfollow
   a_lock_after_count :
   assert property (disable iff (!ctrl_rst_n) $rose(locked_r) |-> $past(count_zero && in_bound));
   a_lock_reset :
-  assert property (!ctrl_rst_n |=> !locked_r && !snap_req_r);
+  assert property (!ctrl_rst_n |=> !locked_r && !snap_req);
 
   // counter monotonic modulo wrap, by exactly the increment
   corr_t time_past_r;
@@ -495,8 +521,19 @@ module agr_tfollow
       kp_shift == (i_cfg_valid ? i_kp_copy : TF_CFG_RESET.kp_shift));
   a_incr_range :
   assert property (disable iff (!ctrl_rst_n) incr > INCR_W'(100_000));
+  a_integ_idle :
+  assert property (disable iff (!ctrl_rst_n)
+      state_r inside {ST_REQ, ST_ALIGN, ST_SETTLE} |-> integ_r == '0);
   a_align_no_carry :
   assert property (disable iff (!ctrl_rst_n) align |-> align_time >= time_r[COARSE_W-1:0]);
+
+  // the bound compare on bits 11:4 against the full compare of the magnitude
+  logic [FILTER_W-1:0] bound_full;
+  assign bound_full = FILTER_W'({lock_bound, {BOUND_LSB{1'b0}}});
+
+  a_bound_compare :
+  assert property (disable iff (!ctrl_rst_n) in_bound
+      == (filter_r[FILTER_W-1] ? (filter_mag < bound_full) : (filter_mag <= bound_full)));
 `endif
 
 endmodule
