@@ -125,7 +125,8 @@ module agr_tsq_mailbox
   logic  drop_seen_r;
   logic  load;
   logic  full_r;
-  held_t entry_r;
+  held_t entry_n_r;
+  held_t entry;
 
   // Resets high so that only a real low from the receive side counts as
   // the receive side having seen the core reset.
@@ -175,16 +176,21 @@ module agr_tsq_mailbox
     end
   end
 
-  // read by the queue only while full
+  // The library's flip-flops have an inverted output only, so the core
+  // register holds the entry inverted, which takes the copy from the receive
+  // side and drives the outputs without inverters. The queue reads it only
+  // while full.
   agr_bank #(
       .WIDTH($bits(held_t))
   ) u_entry (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (load),
-      .i_d    (held_r),
-      .o_q    (entry_r)
+      .i_d    (~held_r),
+      .o_q    (entry_n_r)
   );
+
+  assign entry   = ~entry_n_r;
 
   assign o_valid = full_r;
   assign o_drop  = online & (drop_sync != drop_seen_r);
@@ -192,13 +198,13 @@ module agr_tsq_mailbox
   always_comb begin
     o_tag          = '0;
     o_tag.ingress  = 1'b1;
-    o_tag.msg_type = entry_r.msg_type;
-    o_tag.domain   = entry_r.domain;
-    o_tag.seq_id   = entry_r.seq_id;
+    o_tag.msg_type = entry.msg_type;
+    o_tag.domain   = entry.domain;
+    o_tag.seq_id   = entry.seq_id;
   end
 
-  assign o_corr  = corr_t'(entry_r.operand) << OPERAND_LSB;
-  assign o_epoch = entry_r.epoch;
+  assign o_corr  = corr_t'(entry.operand) << OPERAND_LSB;
+  assign o_epoch = entry.epoch;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
@@ -227,7 +233,7 @@ module agr_tsq_mailbox
   logic [$bits(held_t)-1:0] entry_past_r;
 
   always_ff @(posedge i_clk) begin
-    entry_past_r <= entry_r;
+    entry_past_r <= entry;
   end
 
   // receive side: a request toggles only on a free mailbox
@@ -245,7 +251,7 @@ module agr_tsq_mailbox
   a_ack_only_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !load |=> ack_r == ack_past_r);
   a_entry_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r && !i_take |=> full_r && entry_r == entry_past_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r && !i_take |=> full_r && entry == entry_past_r);
   a_low_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !o_valid);
 `endif
