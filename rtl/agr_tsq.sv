@@ -248,7 +248,8 @@ module agr_tsq
   // Stage 0 holds the granted entry, which keeps the arbiter off the
   // intake arithmetic.
   logic   s0_valid_r;
-  offer_t s0_offer_r;
+  offer_t s0_offer_n_r;
+  offer_t s0_offer;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,9 +259,15 @@ module agr_tsq
     end
   end
 
+  // The library's flip-flops have an inverted output only. The grant
+  // multiplexer gives the inverted entry at no cost, so stage 0 holds it
+  // inverted, and so does stage 1, which passes the tag to the write
+  // register of the array without an inverter.
   always_ff @(posedge i_clk) begin
-    s0_offer_r <= chosen;
+    s0_offer_n_r <= ~chosen;
   end
+
+  assign s0_offer = ~s0_offer_n_r;
 
   // ==========================================================================
   // Intake
@@ -282,17 +289,17 @@ module agr_tsq
   logic      [          1:0] step_up;
   intake_t                   intake;
 
-  assign offer_time  = s0_offer_r.value;
+  assign offer_time  = s0_offer.value;
   assign residence_n = ~i_res[OPERAND_LSB+:OPERAND_W];
-  assign since       = {1'b0, s0_offer_r.value} + {1'b0, residence_n} + 1'b1;
+  assign since       = {1'b0, s0_offer.value} + {1'b0, residence_n} + 1'b1;
   assign tod_low     = {i_tod.nsec[OPERAND_W-SUB_NS_W-1:0], i_tod.frac[FRAC_W-1-:SUB_NS_W]};
-  assign low         = LOW_W'(tod_low) + LOW_W'(s0_offer_r.value) + LOW_W'(residence_n) + ROUND_IN;
+  assign low         = LOW_W'(tod_low) + LOW_W'(s0_offer.value) + LOW_W'(residence_n) + ROUND_IN;
   assign step_up     = low[LOW_W-1:OPERAND_W] - 2'(since[OPERAND_W]) - 2'(since[OPERAND_W-1]);
 
   always_comb begin
-    intake.step = s0_offer_r.epoch != i_epoch;
-    intake.tag  = s0_offer_r.tag;
-    if (s0_offer_r.tag.ingress) begin
+    intake.step = s0_offer.epoch != i_epoch;
+    intake.tag  = s0_offer.tag;
+    if (s0_offer.tag.ingress) begin
       intake.sec      = i_tod.sec[1:0];
       intake.top      = i_tod.nsec[NSEC_W-1-:TOP_W];
       intake.step_up  = step_up;
@@ -306,7 +313,8 @@ module agr_tsq
   end
 
   logic    s1_valid_r;
-  intake_t s1_intake_r;
+  intake_t s1_intake_n_r;
+  intake_t s1_intake;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,8 +325,10 @@ module agr_tsq
   end
 
   always_ff @(posedge i_clk) begin
-    s1_intake_r <= intake;
+    s1_intake_n_r <= ~intake;
   end
+
+  assign s1_intake = ~s1_intake_n_r;
 
   // ==========================================================================
   // Fold
@@ -332,16 +342,16 @@ module agr_tsq
   logic                      carry;
   entry_t                    entry;
 
-  assign negative = s1_intake_r.top == '0 && s1_intake_r.step_up == 2'b11;
-  assign high = HIGH_W'(s1_intake_r.top) + {{(HIGH_W - 2) {s1_intake_r.step_up[1]}}, s1_intake_r.step_up};
-  assign whole = {high, s1_intake_r.low_nsec};
+  assign negative = s1_intake.top == '0 && s1_intake.step_up == 2'b11;
+  assign high = HIGH_W'(s1_intake.top) + {{(HIGH_W - 2) {s1_intake.step_up[1]}}, s1_intake.step_up};
+  assign whole = {high, s1_intake.low_nsec};
   assign wrapped = whole + (negative ? NSEC_WRAP : -NSEC_WRAP);
   assign carry = ~negative & ~wrapped[ROUND_W-1];
 
   always_comb begin
-    entry.step           = s1_intake_r.step;
-    entry.tag            = s1_intake_r.tag;
-    entry.time_word.sec  = s1_intake_r.sec - 2'(negative) + 2'(carry);
+    entry.step           = s1_intake.step;
+    entry.tag            = s1_intake.tag;
+    entry.time_word.sec  = s1_intake.sec - 2'(negative) + 2'(carry);
     entry.time_word.nsec = (negative || carry) ? wrapped[NSEC_W-1:0] : whole[NSEC_W-1:0];
   end
 
