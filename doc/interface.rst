@@ -1179,13 +1179,13 @@ fan-out. The storage is the latch array of the register-file wrapper, 32 entries
      - Value
      - Make target
    * - agr_tsq alone
-     - 4,833 cells, 596 flip-flops, 2,055 latches, worst slack −46 ps
+     - 4,777 cells, 596 flip-flops, 2,055 latches, worst slack 0 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 4,878 cells, 596 flip-flops, 2,055 latches
+     - 4,831 cells, 596 flip-flops, 2,055 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
-     - 1,206 cells, 548 flip-flops, 8 latches
+     - 729 cells, 548 flip-flops, 8 latches
      - make synth
 
 Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 596 flip-flops:
@@ -1193,9 +1193,13 @@ the egress and event holding registers (308), the grant and intake stages (131),
 array (69), the pending flags, push and refusal flags, pointers and count (24), and TSQ_DROPS and TSQ_TIME
 (64). The holding registers and TSQ_TIME are clock-gated banks, whose clock gates are the other 7 latches.
 Each mailbox holds its entry twice, on the receive side and in the core register (60 bits each), both as
-clock-gated banks, and 17 flip-flops of handshake and synchronizers. The worst path of agr_tsq alone runs from
-i_rx_valid through the grant and the drop count into TSQ_DROPS. It starts from a mailbox register inside the
-default build, where it meets the clock.
+clock-gated banks, and 17 flip-flops of handshake and synchronizers. The library's flip-flops have an
+inverted output only, so the grant and intake stages and the core register of each mailbox hold their
+entries inverted. A copy between two registers of opposite sense then needs no inverter.
+
+In agr_tsq alone the worst flip-flop endpoint is the intake stage, fed from i_res, with 287 ps to spare. The
+path from i_rx_valid through the grant and the drop count into TSQ_DROPS changes most from one synthesis
+run to the next. Inside the default build it starts from a mailbox register, where it meets the clock.
 
 Block interface
 ---------------
