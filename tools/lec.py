@@ -3,7 +3,10 @@
 # lec.py: eqcheck of a netlist against its RTL
 # ============================================================================
 import argparse
+import json
+import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -14,6 +17,35 @@ DONT_CARE_KINDS = {"x", "undriven", "full_case", "parallel_case"}
 
 def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
+
+
+def expect_differ(work, status, points_file):
+    # A planted fault passes only as a refutation that names its point.
+    points = {line.strip() for line in points_file.read_text().splitlines() if line.strip()}
+    if status != 1:
+        meaning = {0: "equivalent", 2: "no answer"}.get(status, "refused or could not run")
+        print(f"lec: FAIL, eqcheck exit {status} ({meaning}) where a difference was planted")
+        return 1
+    try:
+        report = json.loads((work / "report.json").read_text())
+        verdict = report["verdict"]
+        differences = report["comparison"]["differences"]
+        seconds = report["resources"]["wall_s"]
+    except (OSError, ValueError, KeyError, TypeError) as error:
+        print(f"lec: FAIL, report.json not read ({error})")
+        return 1
+    named = {item.get("golden") for item in differences} | {item.get("candidate")
+                                                           for item in differences}
+    for item in differences:
+        print(f"lec: differs at {item.get('golden')} in frame {item.get('frames')}")
+    if verdict != "NOT-EQUIVALENT" or not differences:
+        print(f"lec: FAIL, verdict {verdict} with {len(differences)} differences")
+        return 1
+    if points and not points & named:
+        print(f"lec: FAIL, the planted point {', '.join(sorted(points))} is not among them")
+        return 1
+    print(f"lec: pass, the faulted netlist was refuted in {seconds:.0f} s")
+    return 0
 
 
 def main():
@@ -30,6 +62,8 @@ def main():
     parser.add_argument("--work", type=Path, required=True)
     parser.add_argument("--wall", type=int, default=3600)
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--expect-differ", type=Path,
+                        help="file of compare points, one of which must be refuted")
     args = parser.parse_args()
 
     for command in (args.synth, args.check):
@@ -100,12 +134,23 @@ def main():
         job.append(f"hints: {quoted(hints)}")
     (work / "job.yaml").write_text("\n".join(job) + "\n")
 
+    # The budget stops the search from inside. The process group is killed
+    # only where eqcheck overruns it by far.
     with open(work / "eqcheck.out", "w") as log:
-        status = subprocess.run([args.check, "--config", "job.yaml"], cwd=work, stdout=log,
-                                stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen([args.check, "--config", "job.yaml"], cwd=work, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=args.wall + 300)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            print(f"lec: FAIL, eqcheck was stopped after {args.wall + 300} s")
+            return 1
     lines = (work / "eqcheck.out").read_text().splitlines()
     print("\n".join(lines[-12:]))
     print(f"lec: golden_x {golden_x}, findings {', '.join(sorted(kinds)) or 'none'}")
+    if args.expect_differ is not None:
+        return expect_differ(work, status, args.expect_differ)
     if status != 0:
         meaning = {1: "not equivalent", 2: "no answer"}.get(status, "refused or could not run")
         print(f"lec: FAIL, eqcheck exit {status} ({meaning})")

@@ -80,3 +80,32 @@ lec: pnr-routed
 	  $(addprefix --lib ,$(SLOW_LIBS)) --netlist $(PNR_ROUTED) --stages $(PNR_STAGES) \
 	  $(foreach clock,$(LEC_CLOCKS),--clock '$(clock)') --work $(BUILD)/lec \
 	  --wall $(LEC_WALL) --threads $(LEC_THREADS)
+
+# ----------------------------------------------------------------------------
+# Equivalence check of planted faults
+# ----------------------------------------------------------------------------
+# The same job on copies of the routed netlist, each with one fault planted by
+# lec_fault.py, must end in a refutation that names the planted point within
+# LEC_FAULT_WALL seconds. The kinds xor, and and stuck are for trials only
+# (see README.rst).
+LEC_FAULT_KINDS ?= port register
+LEC_FAULT_WALL  ?= 900
+LEC_FAULT_WORK   = $(BUILD)/lec-fault
+
+LEC_FAULT_RUNS   = $(addprefix lec-fault-,port register xor and stuck)
+
+.PHONY: lec-fault $(LEC_FAULT_RUNS)
+
+lec-fault: $(addprefix lec-fault-,$(LEC_FAULT_KINDS))
+
+$(LEC_FAULT_RUNS): lec-fault-%: pnr-routed
+	rm -rf $(LEC_FAULT_WORK)/$*
+	$(PYTHON) tools/lec_fault.py --netlist $(PNR_ROUTED) --top $(TOP) \
+	  $(addprefix --lib ,$(SLOW_LIBS)) --kind $* \
+	  -o $(LEC_FAULT_WORK)/$*/net.v --points $(LEC_FAULT_WORK)/$*/points.txt
+	$(PYTHON) tools/lec.py --synth "$(SYNTH)" --check "$(LEC)" --top $(TOP) \
+	  --file-list $(RTL_LIST) $(addprefix --param ,$(PNR_PARAMS)) \
+	  $(addprefix --lib ,$(SLOW_LIBS)) --netlist $(LEC_FAULT_WORK)/$*/net.v --stages $(PNR_STAGES) \
+	  $(foreach clock,$(LEC_CLOCKS),--clock '$(clock)') --work $(LEC_FAULT_WORK)/$*/check \
+	  --wall $(LEC_FAULT_WALL) --threads $(LEC_THREADS) \
+	  --expect-differ $(LEC_FAULT_WORK)/$*/points.txt
