@@ -134,8 +134,9 @@ def main():
         job.append(f"hints: {quoted(hints)}")
     (work / "job.yaml").write_text("\n".join(job) + "\n")
 
-    # The budget stops the search from inside. The process group is killed
-    # only where eqcheck overruns it by far.
+    # The budget stops the search from inside. eqcheck runs in its own process
+    # group, which is killed where it overruns the budget by far or the run is
+    # interrupted.
     with open(work / "eqcheck.out", "w") as log:
         process = subprocess.Popen([args.check, "--config", "job.yaml"], cwd=work, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
@@ -146,6 +147,9 @@ def main():
             process.wait()
             print(f"lec: FAIL, eqcheck was stopped after {args.wall + 300} s")
             return 1
+        except KeyboardInterrupt:
+            os.killpg(process.pid, signal.SIGKILL)
+            raise
     lines = (work / "eqcheck.out").read_text().splitlines()
     print("\n".join(lines[-12:]))
     print(f"lec: golden_x {golden_x}, findings {', '.join(sorted(kinds)) or 'none'}")

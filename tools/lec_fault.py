@@ -257,7 +257,7 @@ def library_cell(cells, function, inputs):
                    and sorted(cell.inputs) == sorted(inputs)
                    and list(cell.outputs.values())[0].replace(" ", "") in function)
     if not names:
-        raise ValueError(f"no library cell with function {function[0]}")
+        raise ValueError(f"no library cell of function {function[0]}")
     name = names[0][1]
     return name, list(cells[name].outputs)[0]
 
@@ -303,24 +303,26 @@ def plant_port(netlist, cells, table, aliases, editor):
     return f"output {bit} inverted (fan-in {', '.join(sorted(inputs))})", [bit]
 
 
-def plant_register(netlist, cells, table, aliases, editor):
+def plant_register(netlist, cells, table, aliases, editor, resets):
     # An output bit that shows one flip-flop through buffers and inverters
-    # alone. Its synchronous reset reaches the flip-flop through the data
-    # input, so the copy loads the complement of the reset value and the
-    # port differs one cycle after any reset, whatever the other registers
-    # hold.
+    # alone, where a reset input reaches the flip-flop's data input. That
+    # synchronous reset makes the copy load the complement of the reset value,
+    # so the port differs one cycle after any reset, whatever the other
+    # registers hold.
     by_name = {instance.name: instance for instance in netlist.instances}
     cones = []
     for bit, gates, registers, inputs, unknown in output_cones(netlist, cells, table, aliases):
         if len(registers) != 1 or inputs or unknown:
             continue
         name = next(iter(registers))
-        if not cells[by_name[name].cell].data:
+        pin = cells[by_name[name].cell].data
+        if not pin or not all(len(cells[by_name[gate].cell].inputs) == 1 for gate in gates):
             continue
-        if all(len(cells[by_name[gate].cell].inputs) == 1 for gate in gates):
+        data_inputs = fanin(by_name[name].pins.get(pin), netlist, cells, table, aliases)[2]
+        if data_inputs & set(resets):
             cones.append((len(gates), bit, name))
     if not cones:
-        raise ValueError("no output bit shows one flip-flop through buffers alone")
+        raise ValueError("no output bit shows a flip-flop with synchronous reset through buffers")
     _, bit, name = min(cones)
     instance = by_name[name]
     pin = cells[instance.cell].data
@@ -392,6 +394,8 @@ def main():
     parser.add_argument("--kind", choices=["port", "register", "xor", "and", "stuck"],
                         default="port")
     parser.add_argument("--instance", default="")
+    parser.add_argument("--reset", action="append", default=[],
+                        help="reset input, for the kind register")
     parser.add_argument("-o", "--out", type=Path, required=True)
     parser.add_argument("--points", type=Path, required=True,
                         help="written with the compare points that must differ")
@@ -414,7 +418,7 @@ def main():
         if args.kind == "port":
             fault, points = plant_port(netlist, cells, table, aliases, editor)
         elif args.kind == "register":
-            fault, points = plant_register(netlist, cells, table, aliases, editor)
+            fault, points = plant_register(netlist, cells, table, aliases, editor, args.reset)
         elif args.kind == "stuck":
             fault, points = plant_stuck(netlist, cells, table, editor, args.instance)
         else:

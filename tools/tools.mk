@@ -84,15 +84,18 @@ lec: pnr-routed
 # ----------------------------------------------------------------------------
 # Equivalence check of planted faults
 # ----------------------------------------------------------------------------
-# The same job on copies of the routed netlist, each with one fault planted by
-# lec_fault.py, must end in a refutation that names the planted point within
-# LEC_FAULT_WALL seconds. The kinds xor, and and stuck are for trials only
-# (see README.rst).
-LEC_FAULT_KINDS ?= port register
-LEC_FAULT_WALL  ?= 900
-LEC_FAULT_WORK   = $(BUILD)/lec-fault
+# The job of lec on copies of the routed netlist, each with one fault from
+# lec_fault.py, must end in a refutation that names the planted output within
+# LEC_FAULT_WALL seconds. The kinds xor, and and stuck pick a gate that is not
+# certain to change the function, so they run only on request.
+LEC_FAULT_KINDS    ?= port register
+LEC_FAULT_WALL     ?= 900
+LEC_FAULT_WORK      = $(BUILD)/lec-fault
+LEC_FAULT_RUNS      = $(addprefix lec-fault-,port register xor and stuck)
+LEC_FAULT_RESETS   ?= i_rst_n i_rx_rst_n[0]
 
-LEC_FAULT_RUNS   = $(addprefix lec-fault-,port register xor and stuck)
+# An instance for a trial kind, in place of its rule.
+LEC_FAULT_INSTANCE ?=
 
 .PHONY: lec-fault $(LEC_FAULT_RUNS)
 
@@ -101,7 +104,8 @@ lec-fault: $(addprefix lec-fault-,$(LEC_FAULT_KINDS))
 $(LEC_FAULT_RUNS): lec-fault-%: pnr-routed
 	rm -rf $(LEC_FAULT_WORK)/$*
 	$(PYTHON) tools/lec_fault.py --netlist $(PNR_ROUTED) --top $(TOP) \
-	  $(addprefix --lib ,$(SLOW_LIBS)) --kind $* \
+	  $(addprefix --lib ,$(SLOW_LIBS)) --kind $* $(addprefix --instance ,$(LEC_FAULT_INSTANCE)) \
+	  $(foreach reset,$(LEC_FAULT_RESETS),--reset '$(reset)') \
 	  -o $(LEC_FAULT_WORK)/$*/net.v --points $(LEC_FAULT_WORK)/$*/points.txt
 	$(PYTHON) tools/lec.py --synth "$(SYNTH)" --check "$(LEC)" --top $(TOP) \
 	  --file-list $(RTL_LIST) $(addprefix --param ,$(PNR_PARAMS)) \
