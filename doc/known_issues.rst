@@ -106,9 +106,18 @@ The checks below are narrower than their names suggest, or were not run in full.
        13.7 ps at the fast corner and 39.1 ps at the slow one.
    * - Equivalence of the routed netlist (make lec)
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
-       has several clocks, so glitches and crossings are unchecked. A copy of the routed netlist with one
-       XOR gate changed to XNOR ran 16 minutes without an answer, which fails the target but shows no
-       counterexample.
+       has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
+       fail. It runs the same check on two copies of the routed netlist, one with o_pready inverted and one
+       with the data input of the flip-flop behind o_pps inverted, and the equivalence checker refuted both
+       with that output named, in 146 s and 197 s (144 s and 157 s in an earlier run), against 44 s of make
+       lec on the unchanged netlist. The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
+       plant a fault at the data input of a receive-path flip-flop (XOR to XNOR, AND to OR, an input stuck
+       at 0), and lec-fault-xor with LEC_FAULT_INSTANCE set changed a XOR gate ten gates deep in the
+       transmit CRC tree to XNOR. Each ran once on one layout and was refuted in 192 to 261 s (table in
+       section 4 of tools/README.rst). They are left out of make lec-fault because a gate picked by name is
+       not certain to change the function. An earlier copy with another XOR gate changed to XNOR ran 16
+       minutes without an answer, so a fault deep in the logic can still end undecided, which fails make
+       lec but gives no counterexample.
    * - Gate-level runs (make gls, make gls-x)
      - Two top-level tests run on the default build's synthesized netlist, with no timing. The routed
        netlist is not simulated.

@@ -85,6 +85,7 @@ below.
 | synth-path | Synthesis of one egress path alone (not in CI) |
 | pnr | Synthesis and layout of the NUM_PORTS=1 build by the stock OpenROAD flow on ASAP7 from syn/config.mk and the SDC of make synth, checked by syn/check_layout.py at the slow and fast corners (not in CI) |
 | lec | Equivalence check of the routed NUM_PORTS=1 netlist against its RTL, making the layout first where it is missing or out of date (not in CI) |
+| lec-fault | The check of make lec on two copies of the routed netlist, one with an inverted output and one with the inverted data input of the flip-flop behind an output, each of which the equivalence checker must refute within 900 s with that output named (not in CI) |
 | gls | The top-level tests egress_udp4_add and ingress_actions on the default build's synthesized netlist with the ASAP7 cell models (not in CI) |
 | gls-x | The same netlist in four states from X, which must leave reset with every control output known (not in CI) |
 
@@ -109,6 +110,7 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Layout of the one-port build | 29,537 cells, 4,104.7 µm² of cells in 8,049.9 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
 | Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 39.1 ps (WC) and 13.7 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
+| Planted faults in the routed netlist | inverted o_pready refuted in 146 s, inverted flip-flop input behind o_pps refuted in 197 s (355 s for the whole target) | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 98.2% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
 | Cover points of the verification plan | 100 of 100 hit | every point hit | coverage |
