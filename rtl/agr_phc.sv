@@ -120,9 +120,17 @@ module agr_phc
   logic slew_neg_r, slew_neg_nxt;
   logic [SLEW_RATE_W-1:0] slew_term_r, slew_term_nxt;
 
+  // Copies of the step flag, each gating one quarter of the step operands,
+  // because a single flag with 78 loads put half a nanosecond on the
+  // time-of-day sum.
+  localparam int STEP_COPIES = 4;
+
   jump_state_e jump_state_r, jump_state_nxt;
   logic jump_load_r, jump_load_nxt;
   logic fire_step_r, fire_step_nxt;
+  (* keep *) logic [STEP_COPIES-1:0] step_copy_r;
+  nsec_t step_nsec_mask;
+  sec_t step_sec_mask;
   logic fire_fold_r, fire_fold_nxt;
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
@@ -325,6 +333,8 @@ module agr_phc
       & (hold_r[HOLD_W-1:1] == '0);
   assign fire_step_nxt = fire_soon & ~jump_load_r;
   assign fire_fold_nxt = fire_step_nxt & (shadow_nsec_r >= FOLD_NSEC);
+  assign step_nsec_mask = {{(NSEC_W / 2){step_copy_r[1]}}, {(NSEC_W / 2){step_copy_r[0]}}};
+  assign step_sec_mask = {{(SEC_W / 2){step_copy_r[3]}}, {(SEC_W / 2){step_copy_r[2]}}};
 
   always_comb begin
     jump_state_nxt = jump_state_r;
@@ -483,7 +493,7 @@ module agr_phc
   assign tod_term = {2'b00, tod_r.nsec, tod_r.frac};
   assign incr_term = SUM_W'(incr_r);
   assign slew_term = SUM_W'({~slew_neg_r, slew_term_r});
-  assign step_term = fire_step_r ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
+  assign step_term = {2'b00, shadow_nsec_r & step_nsec_mask, {FRAC_W{1'b0}}};
   assign keep_bias = fire_fold_r ? KEEP_FOLD : KEEP_PLAIN;
   assign wrap_bias = fire_fold_r ? WRAP_FOLD : WRAP_PLAIN;
 
@@ -578,7 +588,7 @@ module agr_phc
   (* keep *) logic [SEC_HIGH_W-1:0] high_carry;
 
   // carry-save pairs of sec + step and of sec + step + 1
-  assign sec_step = fire_step_r ? shadow_sec_r : '0;
+  assign sec_step = shadow_sec_r & step_sec_mask;
   assign sec_sum = tod_r.sec ^ sec_step;
   assign sec_carry = {tod_r.sec[SEC_W-2:0] & sec_step[SEC_W-2:0], 1'b0};
   assign up_sum = sec_sum[SEC_LOW_W-1:0] ^ SEC_LOW_W'(1);
@@ -630,7 +640,24 @@ module agr_phc
   logic [RES_GROUPS-1:1] below_near;
   logic [RES_PAD_W-1:0] below_mask;
 
-  assign res_low_sum = {1'b0, res_r[RES_LOW_W-1:0]} + {1'b0, incr_r};
+  // The low sum is split at its half, its upper half summed for both carries,
+  // so the carry into the high groups passes half the bits. The halves are
+  // kept as built, because synthesis otherwise merges them into one chain.
+  localparam int RES_SPLIT_W = RES_LOW_W / 2;
+  localparam int RES_TOP_W = RES_LOW_W - RES_SPLIT_W;
+
+  logic [RES_SPLIT_W:0] res_split_sum;
+  (* keep *) logic [RES_TOP_W:0] res_top_plain;
+  (* keep *) logic [RES_TOP_W:0] res_top_carry;
+
+  assign res_split_sum = {1'b0, res_r[RES_SPLIT_W-1:0]} + {1'b0, incr_r[RES_SPLIT_W-1:0]};
+  assign res_top_plain = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +
+      {1'b0, incr_r[RES_LOW_W-1:RES_SPLIT_W]};
+  assign res_top_carry = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +
+      {1'b0, incr_r[RES_LOW_W-1:RES_SPLIT_W]} + 1'b1;
+  assign res_low_sum = {
+    res_split_sum[RES_SPLIT_W] ? res_top_carry : res_top_plain, res_split_sum[RES_SPLIT_W-1:0]
+  };
   assign res_carry = res_low_sum[RES_LOW_W];
   assign res_high = RES_PAD_W'(res_r[RES_W-1:RES_LOW_W]);
 
@@ -701,6 +728,7 @@ module agr_phc
       jump_state_r <= JUMP_IDLE;
       jump_load_r  <= 1'b0;
       fire_step_r  <= 1'b0;
+      step_copy_r  <= '0;
       fire_fold_r  <= 1'b0;
       hold_r       <= '0;
       epoch_gray_r <= '0;
@@ -717,6 +745,7 @@ module agr_phc
       jump_state_r <= jump_state_nxt;
       jump_load_r  <= jump_load_nxt;
       fire_step_r  <= fire_step_nxt;
+      step_copy_r  <= {STEP_COPIES{fire_step_nxt}};
       fire_fold_r  <= fire_fold_nxt;
       hold_r       <= hold_nxt;
       epoch_gray_r <= epoch_gray_nxt;
@@ -807,6 +836,8 @@ module agr_phc
   assert property (jump_state_r == JUMP_ARMED |-> hold_r != '0);
   a_jump_fire_hold :
   assert property (jump_fire |-> hold_r == '0);
+  a_step_copies :
+  assert property (step_copy_r == {STEP_COPIES{fire_step_r}});
   a_fire_step :
   assert property (fire_step_r == (jump_fire & ~jump_load_r));
   a_fire_fold :
