@@ -19,6 +19,7 @@ from pathlib import Path
 PASS_LINE = re.compile(r"^TEST PASSED \S+\s*$", re.MULTILINE)
 KNOWN_FAILURES = Path("dv/known_failures.txt")
 HEADER_CHECK = Path("dv/scripts/check_header.py")
+FCS_TABLE = Path("dv/unit/agr_fcs/advance_table.py")
 MODEL_MAKEFILE = Path("dv/top/model/model.mk")
 TOP_MAKEFILE = Path("dv/top/top.mk")
 
@@ -124,6 +125,10 @@ def top_tests(options):
     tests = [Test(name="check_header", command=[sys.executable, str(HEADER_CHECK)])]
     if not HEADER_CHECK.is_file():
         tests[-1].missing = f"{HEADER_CHECK} is missing"
+
+    tests.append(Test(name="fcs_table", command=[sys.executable, str(FCS_TABLE), "--check"]))
+    if not FCS_TABLE.is_file():
+        tests[-1].missing = f"{FCS_TABLE} is missing"
 
     tests.append(Test(name="model_selftest", command=make_words(options, "model-selftest")))
     if not MODEL_MAKEFILE.is_file():

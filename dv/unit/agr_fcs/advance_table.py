@@ -145,6 +145,7 @@ def main():
             print(f"advance_table: the table in {args.rtl} is not the generated one")
             return 1
         print(f"advance_table: {args.rtl} holds the generated table")
+        print("TEST PASSED fcs_table")
         return 0
     args.rtl.write_text(text[:start] + table + text[stop:])
     return 0
