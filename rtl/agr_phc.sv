@@ -117,12 +117,17 @@ module agr_phc
   logic [SLEW_TOTAL_W-1:0] slew_total_r;
   logic [SLEW_RATE_W-1:0] slew_rate_r;
   logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
-  logic slew_neg_r, slew_neg_nxt;
-  logic [SLEW_RATE_W-1:0] slew_term_r, slew_term_nxt;
+  // The slew sign and the step flag are held twice, so that the copies
+  // split the load in front of the time-of-day sum.
+  logic [1:0] slew_neg_r;
+  logic slew_neg_nxt;
+  logic slew_extra_r, slew_extra_nxt;
+  logic [SLEW_RATE_W-1:0] slew_delta_r;
 
   jump_state_e jump_state_r, jump_state_nxt;
   logic jump_load_r, jump_load_nxt;
   logic fire_step_r, fire_step_nxt;
+  logic fire_sec_r;
   logic fire_fold_r, fire_fold_nxt;
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
@@ -160,7 +165,7 @@ module agr_phc
       | (cmd[CMD_CAPTURE] & jump_pending);
   assign incr_ns_zero = i_reg.wdata[INCR_NS_W-1:0] == '0;
 
-  assign slew_active = slew_mag_r != '0;
+  assign slew_active = (slew_mag_r != '0) | slew_extra_r;
   assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
 
   // refusals and read data by word
@@ -298,13 +303,15 @@ module agr_phc
       .o_q    (shadow_nsec_r)
   );
 
+  // The captured counter clears by loading the counter through reset, which
+  // is cleared from the first reset edge on and lasts at least three cycles.
   agr_bank #(
       .WIDTH(CORR_W),
-      .RESET(1'b1)
+      .RESET(1'b0)
   ) u_shadow_res_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (do_capture),
+      .i_en   (do_capture | ~i_rst_n),
       .i_d    (res_r[RES_W-1:RES_HIDDEN_W]),
       .o_q    (shadow_res_r)
   );
@@ -359,10 +366,11 @@ module agr_phc
   // Slew
   // ==========================================================================
   // The amount of the next edge, min(remainder, rate) after this edge, is
-  // registered already inverted for a negative remainder. A rate write
-  // compares the remainder with the written data directly, so the access
-  // decode only picks the result.
-  logic [SLEW_TOTAL_W-1:0] slew_total_abs;
+  // registered as a magnitude (slew_delta_r), and the sign is applied on the
+  // way into the time-of-day sum. A rate write compares the remainder with
+  // the written data directly, so the access decode only picks the result.
+  // A negative total enters as its complement, its magnitude less one unit
+  // of the high half, and slew_extra_r holds that unit.
   logic [SLEW_RATE_W-1:0] rate_written;
   logic [SLEW_LOW_W-1:0] mag_low;
   logic [SLEW_HIGH_W-1:0] mag_high;
@@ -375,10 +383,7 @@ module agr_phc
   logic covers_written;
   logic [SLEW_RATE_W-1:0] amount_kept;
   logic [SLEW_RATE_W-1:0] amount_written;
-  logic [SLEW_RATE_W-1:0] slew_amount;
-  logic [SLEW_RATE_W-1:0] slew_amount_nxt;
-
-  assign slew_amount  = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
+  logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
 
@@ -403,16 +408,16 @@ module agr_phc
       .i_d    (rate_written),
       .o_q    (slew_rate_r)
   );
-  assign slew_total_abs = slew_total_r[SLEW_TOTAL_W-1] ? -slew_total_r : slew_total_r;
 
-  // remainder after this edge, upper half by carry select
+  // Remainder after this edge, upper half by carry select. The first borrow
+  // after a negative total takes the held unit instead of the high half.
   assign mag_low = slew_mag_r[SLEW_LOW_W-1:0];
   assign mag_high = slew_mag_r[SLEW_MAG_W-1:SLEW_LOW_W];
-  assign mag_low_left = {1'b0, mag_low} - {2'b00, slew_amount};
+  assign mag_low_left = {1'b0, mag_low} - {2'b00, slew_delta_r};
   assign mag_borrow = mag_low_left[SLEW_LOW_W];
-  assign mag_high_left = mag_borrow ? mag_high - 1'b1 : mag_high;
+  assign mag_high_left = (mag_borrow & ~slew_extra_r) ? mag_high - 1'b1 : mag_high;
   assign mag_left = {mag_high_left, mag_low_left[SLEW_LOW_W-1:0]};
-  assign mag_high_set = mag_high != '0;
+  assign mag_high_set = (mag_high != '0) | slew_extra_r;
 
   // The amount equals the rate whenever the remainder reaches it, so the
   // remainder left covers the same rate again exactly when it is twice that.
@@ -428,18 +433,18 @@ module agr_phc
   assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
-    slew_neg_nxt = slew_neg_r;
+    slew_neg_nxt = slew_neg_r[0];
     if (do_slew) begin
-      slew_mag_nxt = {slew_total_abs, {FRAC_W{1'b0}}};
+      slew_mag_nxt = {slew_total_r ^ {SLEW_TOTAL_W{slew_total_r[SLEW_TOTAL_W-1]}}, {FRAC_W{1'b0}}};
+      slew_extra_nxt = slew_total_r[SLEW_TOTAL_W-1];
       slew_neg_nxt = slew_total_r[SLEW_TOTAL_W-1];
-      slew_amount_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
+      slew_delta_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
     end else begin
-      slew_mag_nxt = mag_left;
-      slew_amount_nxt = write_slew_rate ? amount_written : amount_kept;
+      slew_mag_nxt   = mag_left;
+      slew_extra_nxt = slew_extra_r & ~mag_borrow;
+      slew_delta_nxt = write_slew_rate ? amount_written : amount_kept;
     end
   end
-
-  assign slew_term_nxt = slew_amount_nxt ^ {SLEW_RATE_W{slew_neg_nxt}};
 
   // ==========================================================================
   // Time-of-day update
@@ -459,6 +464,7 @@ module agr_phc
   logic [SUM_W-1:0] tod_term;
   logic [SUM_W-1:0] incr_term;
   logic [SUM_W-1:0] slew_term;
+  logic [SLEW_RATE_W-1:0] slew_sign;
   logic [SUM_W-1:0] step_term;
   logic [SUM_W-1:0] keep_bias;
   logic [SUM_W-1:0] wrap_bias;
@@ -482,14 +488,17 @@ module agr_phc
   // operands
   assign tod_term = {2'b00, tod_r.nsec, tod_r.frac};
   assign incr_term = SUM_W'(incr_r);
-  assign slew_term = SUM_W'({~slew_neg_r, slew_term_r});
+  assign slew_sign = {
+    {SLEW_RATE_W - SLEW_RATE_W / 2{slew_neg_r[1]}}, {SLEW_RATE_W / 2{slew_neg_r[0]}}
+  };
+  assign slew_term = SUM_W'({~slew_neg_r[1], slew_delta_r ^ slew_sign});
   assign step_term = fire_step_r ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
   assign keep_bias = fire_fold_r ? KEEP_FOLD : KEEP_PLAIN;
   assign wrap_bias = fire_fold_r ? WRAP_FOLD : WRAP_PLAIN;
 
   // carry-save tree, with the slew sign as the free carry bit
   assign first_sum = csa_sum(tod_term, incr_term, slew_term);
-  assign first_carry = csa_carry(tod_term, incr_term, slew_term) | SUM_W'(slew_neg_r);
+  assign first_carry = csa_carry(tod_term, incr_term, slew_term) | SUM_W'(slew_neg_r[0]);
   assign second_sum = csa_sum(first_sum, first_carry, step_term);
   assign second_carry = csa_carry(first_sum, first_carry, step_term);
   assign keep_sum = csa_sum(second_sum, second_carry, keep_bias);
@@ -578,7 +587,7 @@ module agr_phc
   (* keep *) logic [SEC_HIGH_W-1:0] high_carry;
 
   // carry-save pairs of sec + step and of sec + step + 1
-  assign sec_step = fire_step_r ? shadow_sec_r : '0;
+  assign sec_step = fire_sec_r ? shadow_sec_r : '0;
   assign sec_sum = tod_r.sec ^ sec_step;
   assign sec_carry = {tod_r.sec[SEC_W-2:0] & sec_step[SEC_W-2:0], 1'b0};
   assign up_sum = sec_sum[SEC_LOW_W-1:0] ^ SEC_LOW_W'(1);
@@ -627,6 +636,7 @@ module agr_phc
   logic [RES_PAD_W-1:0] res_high;
   logic [RES_PAD_W-1:0] res_high_nxt;
   logic [RES_GROUPS-1:0] group_carry;
+  logic [RES_PAD_W-1:0] toggle_mask;
   logic [RES_GROUPS-1:1] below_near;
   logic [RES_PAD_W-1:0] below_mask;
 
@@ -634,15 +644,23 @@ module agr_phc
   assign res_carry = res_low_sum[RES_LOW_W];
   assign res_high = RES_PAD_W'(res_r[RES_W-1:RES_LOW_W]);
 
-  // group increments
+  // Group increments. A bit toggles with the carry when the bits below it in
+  // its group are all ones, and those masks come from the register alone, so
+  // no carry ripples through a group behind the low sum.
   always_comb begin
     group_carry[0] = res_carry;
     for (int group = 1; group < RES_GROUPS; group++) begin
       group_carry[group] = res_carry & res_ones_r[group];
     end
-    for (int group = 0; group < RES_GROUPS; group++) begin
-      res_high_nxt[group*RES_GROUP_W+:RES_GROUP_W] =
-          res_high[group*RES_GROUP_W+:RES_GROUP_W] + RES_GROUP_W'(group_carry[group]);
+    toggle_mask = '0;
+    for (int bit_index = 0; bit_index < RES_PAD_W; bit_index++) begin
+      if (bit_index % RES_GROUP_W == 0) begin
+        toggle_mask[bit_index] = 1'b1;
+      end else begin
+        toggle_mask[bit_index] = toggle_mask[bit_index-1] & res_high[bit_index-1];
+      end
+      res_high_nxt[bit_index] = res_high[bit_index]
+          ^ (group_carry[bit_index/RES_GROUP_W] & toggle_mask[bit_index]);
     end
   end
 
@@ -696,11 +714,13 @@ module agr_phc
       res_r        <= '0;
       res_ones_r   <= '0;
       slew_mag_r   <= '0;
-      slew_neg_r   <= 1'b0;
-      slew_term_r  <= '0;
+      slew_neg_r   <= '0;
+      slew_extra_r <= 1'b0;
+      slew_delta_r <= '0;
       jump_state_r <= JUMP_IDLE;
       jump_load_r  <= 1'b0;
       fire_step_r  <= 1'b0;
+      fire_sec_r   <= 1'b0;
       fire_fold_r  <= 1'b0;
       hold_r       <= '0;
       epoch_gray_r <= '0;
@@ -712,11 +732,13 @@ module agr_phc
       res_r        <= res_nxt;
       res_ones_r   <= res_ones_nxt;
       slew_mag_r   <= slew_mag_nxt;
-      slew_neg_r   <= slew_neg_nxt;
-      slew_term_r  <= slew_term_nxt;
+      slew_neg_r   <= {2{slew_neg_nxt}};
+      slew_extra_r <= slew_extra_nxt;
+      slew_delta_r <= slew_delta_nxt;
       jump_state_r <= jump_state_nxt;
       jump_load_r  <= jump_load_nxt;
       fire_step_r  <= fire_step_nxt;
+      fire_sec_r   <= fire_step_nxt;
       fire_fold_r  <= fire_fold_nxt;
       hold_r       <= hold_nxt;
       epoch_gray_r <= epoch_gray_nxt;
@@ -809,6 +831,8 @@ module agr_phc
   assert property (jump_fire |-> hold_r == '0);
   a_fire_step :
   assert property (fire_step_r == (jump_fire & ~jump_load_r));
+  a_fire_sec :
+  assert property (fire_sec_r == fire_step_r);
   a_fire_fold :
   assert property (fire_fold_r |-> fire_step_r && shadow_nsec_r >= FOLD_NSEC);
   a_jump_nsec :
@@ -818,14 +842,22 @@ module agr_phc
   a_shadow_nsec_hold :
   assert property (jump_pending |=> $stable(shadow_nsec_r));
 
-  // slew
+  // slew, against the whole remainder
+  logic [SLEW_MAG_W:0] slew_remainder;
+
+  assign slew_remainder = {1'b0, slew_mag_r} + ((SLEW_MAG_W + 1)'(slew_extra_r) << SLEW_LOW_W);
+
   a_slew_amount :
-  assert property (slew_amount == ((slew_mag_r >= SLEW_MAG_W'(slew_rate_r)) ?
-      slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0]));
+  assert property (slew_delta_r == ((slew_remainder >= (SLEW_MAG_W + 1)'(slew_rate_r)) ?
+      slew_rate_r : slew_remainder[SLEW_RATE_W-1:0]));
   a_slew_within :
-  assert property (SLEW_MAG_W'(slew_amount) <= slew_mag_r);
+  assert property ((SLEW_MAG_W + 1)'(slew_delta_r) <= slew_remainder);
   a_slew_shrinks :
-  assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
+  assert property (!do_slew |=> slew_remainder <= $past(slew_remainder));
+  a_slew_extra :
+  assert property (slew_extra_r |-> slew_neg_r[0]);
+  a_slew_neg_copy :
+  assert property (slew_neg_r[1] == slew_neg_r[0]);
 
   // acquisition snapshot
   a_snap_one :
