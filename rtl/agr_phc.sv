@@ -463,15 +463,19 @@ module agr_phc
 
   logic [SUM_W-1:0] tod_term;
   logic [SUM_W-1:0] incr_term;
-  logic [SUM_W-1:0] slew_term;
+  logic [FRAC_W-1:0] slew_term;
   logic [SLEW_RATE_W-1:0] slew_sign;
+  // The step term has no fraction bits, which the slew term fills.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] step_term;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SUM_W-1:0] keep_bias;
   logic [SUM_W-1:0] wrap_bias;
-  logic [SUM_W-1:0] first_sum;
-  logic [SUM_W-1:0] first_carry;
-  logic [SUM_W-1:0] second_sum;
-  logic [SUM_W-1:0] second_carry;
+  logic [SUM_W-1:0] move_term;
+  // The carry-save layer is kept as built, because synthesis otherwise
+  // folds it into the adders behind it with a longer carry path.
+  (* keep *) logic [SUM_W-1:0] first_sum;
+  (* keep *) logic [SUM_W-1:0] first_carry;
   logic [SUM_W-1:0] keep_sum;
   logic [SUM_W-1:0] keep_carry;
   // The wrap sum shares its low bits with the keep sum, so only its upper
@@ -491,20 +495,22 @@ module agr_phc
   assign slew_sign = {
     {SLEW_RATE_W - SLEW_RATE_W / 2{slew_neg_r[1]}}, {SLEW_RATE_W / 2{slew_neg_r[0]}}
   };
-  assign slew_term = SUM_W'({~slew_neg_r[1], slew_delta_r ^ slew_sign});
+  assign slew_term = {~slew_neg_r[1], slew_delta_r ^ slew_sign};
   assign step_term = fire_step_r ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
   assign keep_bias = fire_fold_r ? KEEP_FOLD : KEEP_PLAIN;
   assign wrap_bias = fire_fold_r ? WRAP_FOLD : WRAP_PLAIN;
 
+  // The slew term fills the fraction bits and the step term only the
+  // nanosecond bits, so the two share one operand of the carry-save tree.
+  assign move_term = {step_term[SUM_W-1:FRAC_W], slew_term};
+
   // carry-save tree, with the slew sign as the free carry bit
-  assign first_sum = csa_sum(tod_term, incr_term, slew_term);
-  assign first_carry = csa_carry(tod_term, incr_term, slew_term) | SUM_W'(slew_neg_r[0]);
-  assign second_sum = csa_sum(first_sum, first_carry, step_term);
-  assign second_carry = csa_carry(first_sum, first_carry, step_term);
-  assign keep_sum = csa_sum(second_sum, second_carry, keep_bias);
-  assign keep_carry = csa_carry(second_sum, second_carry, keep_bias);
-  assign wrap_sum = csa_sum(second_sum, second_carry, wrap_bias);
-  assign wrap_carry = csa_carry(second_sum, second_carry, wrap_bias);
+  assign first_sum = csa_sum(tod_term, incr_term, move_term);
+  assign first_carry = csa_carry(tod_term, incr_term, move_term) | SUM_W'(slew_neg_r[0]);
+  assign keep_sum = csa_sum(first_sum, first_carry, keep_bias);
+  assign keep_carry = csa_carry(first_sum, first_carry, keep_bias);
+  assign wrap_sum = csa_sum(first_sum, first_carry, wrap_bias);
+  assign wrap_carry = csa_carry(first_sum, first_carry, wrap_bias);
 
   // final adders, the upper part for both carries out of the shared part
   function automatic logic [UPPER_W-1:0] upper_add(
