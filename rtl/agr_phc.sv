@@ -117,8 +117,8 @@ module agr_phc
   logic [SLEW_TOTAL_W-1:0] slew_total_r;
   logic [SLEW_RATE_W-1:0] slew_rate_r;
   logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
-  // The slew sign and the step flag are held twice, so that the copies
-  // split the load in front of the time-of-day sum.
+  // The slew sign is held twice, so that the copies split the load in front
+  // of the time-of-day sum.
   logic [1:0] slew_neg_r;
   logic slew_neg_nxt;
   logic slew_extra_r, slew_extra_nxt;
@@ -127,7 +127,6 @@ module agr_phc
   jump_state_e jump_state_r, jump_state_nxt;
   logic jump_load_r, jump_load_nxt;
   logic fire_step_r, fire_step_nxt;
-  logic fire_sec_r;
   logic fire_fold_r, fire_fold_nxt;
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
@@ -570,14 +569,15 @@ module agr_phc
   // folded step can borrow, and then the seconds are the plain sum. The
   // other two outcomes are summed in parallel with the fold as the carry-in.
   //
-  // The three sums split at the half. Their carry-save pairs differ only in
-  // the low half, so one upper sum for each carry in serves all three.
+  // The three sums split at the half, and one upper sum for each carry in
+  // serves all three. Only the sum with one added needs a carry-save pair,
+  // whose free carry bit takes that one.
   localparam int SEC_LOW_W = SEC_W / 2;
   localparam int SEC_HIGH_W = SEC_W - SEC_LOW_W;
 
   sec_t sec_step;
-  sec_t sec_sum;
-  sec_t sec_carry;
+  logic [SEC_LOW_W-1:0] sec_sum;
+  logic [SEC_LOW_W:0] sec_carry;
   logic [SEC_LOW_W-1:0] up_sum;
   logic [SEC_LOW_W-1:0] up_carry;
   sec_t sec_base;
@@ -592,19 +592,19 @@ module agr_phc
   (* keep *) logic [SEC_HIGH_W-1:0] high_plain;
   (* keep *) logic [SEC_HIGH_W-1:0] high_carry;
 
-  // carry-save pairs of sec + step and of sec + step + 1
-  assign sec_step = fire_sec_r ? shadow_sec_r : '0;
-  assign sec_sum = tod_r.sec ^ sec_step;
-  assign sec_carry = {tod_r.sec[SEC_W-2:0] & sec_step[SEC_W-2:0], 1'b0};
-  assign up_sum = sec_sum[SEC_LOW_W-1:0] ^ SEC_LOW_W'(1);
+  // low carry-save pairs of sec + step and of sec + step + 1
+  assign sec_step = fire_step_r ? shadow_sec_r : '0;
+  assign sec_sum = tod_r.sec[SEC_LOW_W-1:0] ^ sec_step[SEC_LOW_W-1:0];
+  assign sec_carry = {tod_r.sec[SEC_LOW_W-1:0] & sec_step[SEC_LOW_W-1:0], 1'b0};
+  assign up_sum = sec_sum ^ SEC_LOW_W'(1);
   assign up_carry = sec_carry[SEC_LOW_W-1:0] | SEC_LOW_W'({tod_r.sec[0] | sec_step[0], 1'b0});
 
-  assign low_down = {1'b0, sec_sum[SEC_LOW_W-1:0]} + {1'b0, sec_carry[SEC_LOW_W-1:0]};
-  assign low_base = {1'b0, sec_sum[SEC_LOW_W-1:0]} + {1'b0, sec_carry[SEC_LOW_W-1:0]}
+  assign low_down = {1'b0, tod_r.sec[SEC_LOW_W-1:0]} + {1'b0, sec_step[SEC_LOW_W-1:0]};
+  assign low_base = {1'b0, tod_r.sec[SEC_LOW_W-1:0]} + {1'b0, sec_step[SEC_LOW_W-1:0]}
       + (SEC_LOW_W + 1)'(fire_fold_r);
-  assign low_up = {1'b0, up_sum} + {1'b0, up_carry} + (SEC_LOW_W + 1)'(fire_fold_r);
-  assign high_plain = sec_sum[SEC_W-1:SEC_LOW_W] + sec_carry[SEC_W-1:SEC_LOW_W];
-  assign high_carry = sec_sum[SEC_W-1:SEC_LOW_W] + sec_carry[SEC_W-1:SEC_LOW_W] + 1'b1;
+  assign low_up = {1'b0, up_sum} + {sec_carry[SEC_LOW_W], up_carry} + (SEC_LOW_W + 1)'(fire_fold_r);
+  assign high_plain = tod_r.sec[SEC_W-1:SEC_LOW_W] + sec_step[SEC_W-1:SEC_LOW_W];
+  assign high_carry = tod_r.sec[SEC_W-1:SEC_LOW_W] + sec_step[SEC_W-1:SEC_LOW_W] + 1'b1;
 
   assign sec_down = {low_down[SEC_LOW_W] ? high_carry : high_plain, low_down[SEC_LOW_W-1:0]};
   assign sec_base = {low_base[SEC_LOW_W] ? high_carry : high_plain, low_base[SEC_LOW_W-1:0]};
@@ -726,7 +726,6 @@ module agr_phc
       jump_state_r <= JUMP_IDLE;
       jump_load_r  <= 1'b0;
       fire_step_r  <= 1'b0;
-      fire_sec_r   <= 1'b0;
       fire_fold_r  <= 1'b0;
       hold_r       <= '0;
       epoch_gray_r <= '0;
@@ -744,7 +743,6 @@ module agr_phc
       jump_state_r <= jump_state_nxt;
       jump_load_r  <= jump_load_nxt;
       fire_step_r  <= fire_step_nxt;
-      fire_sec_r   <= fire_step_nxt;
       fire_fold_r  <= fire_fold_nxt;
       hold_r       <= hold_nxt;
       epoch_gray_r <= epoch_gray_nxt;
@@ -837,8 +835,6 @@ module agr_phc
   assert property (jump_fire |-> hold_r == '0);
   a_fire_step :
   assert property (fire_step_r == (jump_fire & ~jump_load_r));
-  a_fire_sec :
-  assert property (fire_sec_r == fire_step_r);
   a_fire_fold :
   assert property (fire_fold_r |-> fire_step_r && shadow_nsec_r >= FOLD_NSEC);
   a_jump_nsec :
