@@ -106,7 +106,6 @@ module agr_phc
   // ==========================================================================
   tod_t tod_r, tod_nxt;
   logic [RES_W-1:0] res_r, res_nxt;
-  logic [RES_GROUPS-1:1] res_ones_r, res_ones_nxt;
   incr_t incr_r, incr_nxt;
   frac_t incr_stage_r;
 
@@ -633,18 +632,17 @@ module agr_phc
     return value ^ (value >> 1);
   endfunction
 
-  // The low part takes the increment and the high part only its carry. A flag
-  // for each high group holds that the high bits below it are all ones. The
-  // flags are prepared a cycle ahead, so only an AND and one group increment
-  // sit behind the carry.
+  // The low part takes the increment and the high part only its carry. The
+  // flag that the high bits below a group are all ones comes from the
+  // register alongside the low sum, so only an AND and a toggle sit behind
+  // the carry.
   logic [RES_LOW_W:0] res_low_sum;
   logic res_carry;
   logic [RES_PAD_W-1:0] res_high;
   logic [RES_PAD_W-1:0] res_high_nxt;
   logic [RES_GROUPS-1:0] group_carry;
   logic [RES_PAD_W-1:0] toggle_mask;
-  logic [RES_GROUPS-1:1] below_near;
-  logic [RES_PAD_W-1:0] below_mask;
+  logic [RES_GROUPS-1:0] below_ones;
 
   assign res_low_sum = {1'b0, res_r[RES_LOW_W-1:0]} + {1'b0, incr_r};
   assign res_carry = res_low_sum[RES_LOW_W];
@@ -654,10 +652,12 @@ module agr_phc
   // its group are all ones, and those masks come from the register alone, so
   // no carry ripples through a group behind the low sum.
   always_comb begin
-    group_carry[0] = res_carry;
+    below_ones = '0;
+    below_ones[0] = 1'b1;
     for (int group = 1; group < RES_GROUPS; group++) begin
-      group_carry[group] = res_carry & res_ones_r[group];
+      below_ones[group] = below_ones[group-1] & (&res_high[(group-1)*RES_GROUP_W+:RES_GROUP_W]);
     end
+    group_carry = below_ones & {RES_GROUPS{res_carry}};
     toggle_mask = '0;
     for (int bit_index = 0; bit_index < RES_PAD_W; bit_index++) begin
       if (bit_index % RES_GROUP_W == 0) begin
@@ -667,17 +667,6 @@ module agr_phc
       end
       res_high_nxt[bit_index] = res_high[bit_index]
           ^ (group_carry[bit_index/RES_GROUP_W] & toggle_mask[bit_index]);
-    end
-  end
-
-  // With a carry the bits below a group turn all ones only from all ones but
-  // bit zero, so the next flags need the carry only at a final select.
-  always_comb begin
-    below_mask = '0;
-    for (int group = 1; group < RES_GROUPS; group++) begin
-      below_mask = (RES_PAD_W'(1) << (group * RES_GROUP_W)) - 1'b1;
-      below_near[group] = (res_high & below_mask) == (below_mask ^ RES_PAD_W'(1));
-      res_ones_nxt[group] = res_carry ? below_near[group] : res_ones_r[group];
     end
   end
 
@@ -718,7 +707,6 @@ module agr_phc
     if (!i_rst_n) begin
       tod_r        <= '0;
       res_r        <= '0;
-      res_ones_r   <= '0;
       slew_mag_r   <= '0;
       slew_neg_r   <= '0;
       slew_extra_r <= 1'b0;
@@ -735,7 +723,6 @@ module agr_phc
     end else begin
       tod_r        <= tod_nxt;
       res_r        <= res_nxt;
-      res_ones_r   <= res_ones_nxt;
       slew_mag_r   <= slew_mag_nxt;
       slew_neg_r   <= {2{slew_neg_nxt}};
       slew_extra_r <= slew_extra_nxt;
@@ -802,19 +789,8 @@ module agr_phc
   assert property (wrap_down |-> fire_fold_r);
 
   // residence counter
-  logic [RES_GROUPS-1:1] res_ones_check;
-
-  always_comb begin
-    for (int group = 1; group < RES_GROUPS; group++) begin
-      res_ones_check[group] = 1'b1;
-      for (int position = 0; position < group * RES_GROUP_W; position++) begin
-        res_ones_check[group] &= res_r[RES_LOW_W+position];
-      end
-    end
-  end
-
-  a_res_ones :
-  assert property (res_ones_r == res_ones_check);
+  a_res_step :
+  assert property (res_nxt == res_r + RES_W'(incr_r));
   a_res_gray_step :
   assert property (past_valid_r |-> res_gray_single);
   a_res_gray_value :

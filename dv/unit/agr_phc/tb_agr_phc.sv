@@ -9,7 +9,6 @@ module tb_agr_phc;
   // ==========================================================================
   localparam int CLOCK_HALF = 5;
   localparam int RANDOM_CYCLES = 60000;
-  localparam int RES_FLAG_GROUPS = 5;
   localparam int SNAP_PORTS = 4;
   localparam int SNAP_RANDOM_CYCLES = 6000;
 
@@ -1047,31 +1046,20 @@ module tb_agr_phc;
 
   // Carries into the upper residence bits take some 2^40 cycles from reset,
   // so the counter is preset by force over a reset edge, which also keeps the
-  // Gray checks quiet. The design's all-ones flags of its 8-bit groups above
-  // bit 34 and its Gray register are preset with it.
+  // Gray checks quiet. The design's Gray register is preset with it.
   logic [79:0] preset_res;
-  logic [RES_FLAG_GROUPS-1:0] preset_ones;
   logic [11:0] preset_gray;
 
   task automatic preset_residence(input logic [79:0] value);
-    if ($bits(dut.res_ones_r) != RES_FLAG_GROUPS) fail("residence flag count differs");
-    for (int group = 1; group <= RES_FLAG_GROUPS; group++) begin
-      preset_ones[group-1] = 1'b1;
-      for (int position = 0; position < group * 8; position++) begin
-        preset_ones[group-1] &= value[34+position];
-      end
-    end
     preset_res = value;
     preset_gray = gray_of(value[45:34]);
     rst_n = 1'b0;
     req = '0;
     force dut.res_r = preset_res;
-    force dut.res_ones_r = preset_ones;
     force dut.res_gray_r = preset_gray;
     @(posedge clk);
     #1;
     release dut.res_r;
-    release dut.res_ones_r;
     release dut.res_gray_r;
     rst_n = 1'b1;
     m_reset();
