@@ -301,8 +301,9 @@ module agr_phc
       .o_q    (shadow_nsec_r)
   );
 
-  // The captured counter clears by loading the counter through reset, which
-  // is cleared from the first reset edge on and lasts at least three cycles.
+  // The captured counter has no reset of its own. It loads the counter
+  // through reset, and the counter is clear from the first reset edge, so
+  // the core reset of at least three cycles clears both.
   agr_bank #(
       .WIDTH(CORR_W),
       .RESET(1'b0)
