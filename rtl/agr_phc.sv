@@ -106,7 +106,6 @@ module agr_phc
   // ==========================================================================
   tod_t tod_r, tod_nxt;
   logic [RES_W-1:0] res_r, res_nxt;
-  logic [RES_GROUPS-1:1] res_ones_r, res_ones_nxt;
   incr_t incr_r, incr_nxt;
   frac_t incr_stage_r;
 
@@ -117,20 +116,16 @@ module agr_phc
   logic [SLEW_TOTAL_W-1:0] slew_total_r;
   logic [SLEW_RATE_W-1:0] slew_rate_r;
   logic [SLEW_MAG_W-1:0] slew_mag_r, slew_mag_nxt;
-  logic slew_neg_r, slew_neg_nxt;
-  logic [SLEW_RATE_W-1:0] slew_term_r, slew_term_nxt;
-
-  // Copies of the step flag, each gating one quarter of the step operands,
-  // because a single flag with 78 loads put half a nanosecond on the
-  // time-of-day sum.
-  localparam int STEP_COPIES = 4;
+  // The slew sign is held twice, so that the copies split the load in front
+  // of the time-of-day sum.
+  logic [1:0] slew_neg_r;
+  logic slew_neg_nxt;
+  logic slew_extra_r, slew_extra_nxt;
+  logic [SLEW_RATE_W-1:0] slew_delta_r;
 
   jump_state_e jump_state_r, jump_state_nxt;
   logic jump_load_r, jump_load_nxt;
   logic fire_step_r, fire_step_nxt;
-  (* keep *) logic [STEP_COPIES-1:0] step_copy_r;
-  nsec_t step_nsec_mask;
-  sec_t step_sec_mask;
   logic fire_fold_r, fire_fold_nxt;
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
@@ -168,7 +163,7 @@ module agr_phc
       | (cmd[CMD_CAPTURE] & jump_pending);
   assign incr_ns_zero = i_reg.wdata[INCR_NS_W-1:0] == '0;
 
-  assign slew_active = slew_mag_r != '0;
+  assign slew_active = (slew_mag_r != '0) | slew_extra_r;
   assign epoch_binary = {epoch_gray_r[1], epoch_gray_r[1] ^ epoch_gray_r[0]};
 
   // refusals and read data by word
@@ -306,13 +301,16 @@ module agr_phc
       .o_q    (shadow_nsec_r)
   );
 
+  // The captured counter has no reset of its own. It loads the counter
+  // through reset, and the counter is clear from the first reset edge, so
+  // the core reset of at least three cycles clears both.
   agr_bank #(
       .WIDTH(CORR_W),
-      .RESET(1'b1)
+      .RESET(1'b0)
   ) u_shadow_res_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (do_capture),
+      .i_en   (do_capture | ~i_rst_n),
       .i_d    (res_r[RES_W-1:RES_HIDDEN_W]),
       .o_q    (shadow_res_r)
   );
@@ -333,8 +331,6 @@ module agr_phc
       & (hold_r[HOLD_W-1:1] == '0);
   assign fire_step_nxt = fire_soon & ~jump_load_r;
   assign fire_fold_nxt = fire_step_nxt & (shadow_nsec_r >= FOLD_NSEC);
-  assign step_nsec_mask = {{(NSEC_W / 2){step_copy_r[1]}}, {(NSEC_W / 2){step_copy_r[0]}}};
-  assign step_sec_mask = {{(SEC_W / 2){step_copy_r[3]}}, {(SEC_W / 2){step_copy_r[2]}}};
 
   always_comb begin
     jump_state_nxt = jump_state_r;
@@ -369,10 +365,11 @@ module agr_phc
   // Slew
   // ==========================================================================
   // The amount of the next edge, min(remainder, rate) after this edge, is
-  // registered already inverted for a negative remainder. A rate write
-  // compares the remainder with the written data directly, so the access
-  // decode only picks the result.
-  logic [SLEW_TOTAL_W-1:0] slew_total_abs;
+  // registered as a magnitude (slew_delta_r), and the sign is applied on the
+  // way into the time-of-day sum. A rate write compares the remainder with
+  // the written data directly, so the access decode only picks the result.
+  // A negative total enters as its complement, its magnitude less one unit
+  // of the high half, and slew_extra_r holds that unit.
   logic [SLEW_RATE_W-1:0] rate_written;
   logic [SLEW_LOW_W-1:0] mag_low;
   logic [SLEW_HIGH_W-1:0] mag_high;
@@ -385,10 +382,7 @@ module agr_phc
   logic covers_written;
   logic [SLEW_RATE_W-1:0] amount_kept;
   logic [SLEW_RATE_W-1:0] amount_written;
-  logic [SLEW_RATE_W-1:0] slew_amount;
-  logic [SLEW_RATE_W-1:0] slew_amount_nxt;
-
-  assign slew_amount  = slew_term_r ^ {SLEW_RATE_W{slew_neg_r}};
+  logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
 
@@ -413,16 +407,16 @@ module agr_phc
       .i_d    (rate_written),
       .o_q    (slew_rate_r)
   );
-  assign slew_total_abs = slew_total_r[SLEW_TOTAL_W-1] ? -slew_total_r : slew_total_r;
 
-  // remainder after this edge, upper half by carry select
+  // Remainder after this edge, upper half by carry select. The first borrow
+  // after a negative total takes the held unit instead of the high half.
   assign mag_low = slew_mag_r[SLEW_LOW_W-1:0];
   assign mag_high = slew_mag_r[SLEW_MAG_W-1:SLEW_LOW_W];
-  assign mag_low_left = {1'b0, mag_low} - {2'b00, slew_amount};
+  assign mag_low_left = {1'b0, mag_low} - {2'b00, slew_delta_r};
   assign mag_borrow = mag_low_left[SLEW_LOW_W];
-  assign mag_high_left = mag_borrow ? mag_high - 1'b1 : mag_high;
+  assign mag_high_left = (mag_borrow & ~slew_extra_r) ? mag_high - 1'b1 : mag_high;
   assign mag_left = {mag_high_left, mag_low_left[SLEW_LOW_W-1:0]};
-  assign mag_high_set = mag_high != '0;
+  assign mag_high_set = (mag_high != '0) | slew_extra_r;
 
   // The amount equals the rate whenever the remainder reaches it, so the
   // remainder left covers the same rate again exactly when it is twice that.
@@ -438,18 +432,18 @@ module agr_phc
   assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
-    slew_neg_nxt = slew_neg_r;
+    slew_neg_nxt = slew_neg_r[0];
     if (do_slew) begin
-      slew_mag_nxt = {slew_total_abs, {FRAC_W{1'b0}}};
+      slew_mag_nxt = {slew_total_r ^ {SLEW_TOTAL_W{slew_total_r[SLEW_TOTAL_W-1]}}, {FRAC_W{1'b0}}};
+      slew_extra_nxt = slew_total_r[SLEW_TOTAL_W-1];
       slew_neg_nxt = slew_total_r[SLEW_TOTAL_W-1];
-      slew_amount_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
+      slew_delta_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
     end else begin
-      slew_mag_nxt = mag_left;
-      slew_amount_nxt = write_slew_rate ? amount_written : amount_kept;
+      slew_mag_nxt   = mag_left;
+      slew_extra_nxt = slew_extra_r & ~mag_borrow;
+      slew_delta_nxt = write_slew_rate ? amount_written : amount_kept;
     end
   end
-
-  assign slew_term_nxt = slew_amount_nxt ^ {SLEW_RATE_W{slew_neg_nxt}};
 
   // ==========================================================================
   // Time-of-day update
@@ -468,14 +462,19 @@ module agr_phc
 
   logic [SUM_W-1:0] tod_term;
   logic [SUM_W-1:0] incr_term;
-  logic [SUM_W-1:0] slew_term;
+  logic [FRAC_W-1:0] slew_term;
+  logic [SLEW_RATE_W-1:0] slew_sign;
+  // The step term has no fraction bits, which the slew term fills.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SUM_W-1:0] step_term;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SUM_W-1:0] keep_bias;
   logic [SUM_W-1:0] wrap_bias;
-  logic [SUM_W-1:0] first_sum;
-  logic [SUM_W-1:0] first_carry;
-  logic [SUM_W-1:0] second_sum;
-  logic [SUM_W-1:0] second_carry;
+  logic [SUM_W-1:0] move_term;
+  // The carry-save layer is kept as built, because synthesis otherwise
+  // folds it into the adders behind it with a longer carry path.
+  (* keep *) logic [SUM_W-1:0] first_sum;
+  (* keep *) logic [SUM_W-1:0] first_carry;
   logic [SUM_W-1:0] keep_sum;
   logic [SUM_W-1:0] keep_carry;
   // The wrap sum shares its low bits with the keep sum, so only its upper
@@ -492,20 +491,25 @@ module agr_phc
   // operands
   assign tod_term = {2'b00, tod_r.nsec, tod_r.frac};
   assign incr_term = SUM_W'(incr_r);
-  assign slew_term = SUM_W'({~slew_neg_r, slew_term_r});
-  assign step_term = {2'b00, shadow_nsec_r & step_nsec_mask, {FRAC_W{1'b0}}};
+  assign slew_sign = {
+    {SLEW_RATE_W - SLEW_RATE_W / 2{slew_neg_r[1]}}, {SLEW_RATE_W / 2{slew_neg_r[0]}}
+  };
+  assign slew_term = {~slew_neg_r[1], slew_delta_r ^ slew_sign};
+  assign step_term = fire_step_r ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
   assign keep_bias = fire_fold_r ? KEEP_FOLD : KEEP_PLAIN;
   assign wrap_bias = fire_fold_r ? WRAP_FOLD : WRAP_PLAIN;
 
+  // The slew term fills the fraction bits and the step term only the
+  // nanosecond bits, so the two share one operand of the carry-save tree.
+  assign move_term = {step_term[SUM_W-1:FRAC_W], slew_term};
+
   // carry-save tree, with the slew sign as the free carry bit
-  assign first_sum = csa_sum(tod_term, incr_term, slew_term);
-  assign first_carry = csa_carry(tod_term, incr_term, slew_term) | SUM_W'(slew_neg_r);
-  assign second_sum = csa_sum(first_sum, first_carry, step_term);
-  assign second_carry = csa_carry(first_sum, first_carry, step_term);
-  assign keep_sum = csa_sum(second_sum, second_carry, keep_bias);
-  assign keep_carry = csa_carry(second_sum, second_carry, keep_bias);
-  assign wrap_sum = csa_sum(second_sum, second_carry, wrap_bias);
-  assign wrap_carry = csa_carry(second_sum, second_carry, wrap_bias);
+  assign first_sum = csa_sum(tod_term, incr_term, move_term);
+  assign first_carry = csa_carry(tod_term, incr_term, move_term) | SUM_W'(slew_neg_r[0]);
+  assign keep_sum = csa_sum(first_sum, first_carry, keep_bias);
+  assign keep_carry = csa_carry(first_sum, first_carry, keep_bias);
+  assign wrap_sum = csa_sum(first_sum, first_carry, wrap_bias);
+  assign wrap_carry = csa_carry(first_sum, first_carry, wrap_bias);
 
   // final adders, the upper part for both carries out of the shared part
   function automatic logic [UPPER_W-1:0] upper_add(
@@ -565,14 +569,15 @@ module agr_phc
   // folded step can borrow, and then the seconds are the plain sum. The
   // other two outcomes are summed in parallel with the fold as the carry-in.
   //
-  // The three sums split at the half. Their carry-save pairs differ only in
-  // the low half, so one upper sum for each carry in serves all three.
+  // The three sums split at the half, and one upper sum for each carry in
+  // serves all three. Only the sum with one added needs a carry-save pair,
+  // whose free carry bit takes that one.
   localparam int SEC_LOW_W = SEC_W / 2;
   localparam int SEC_HIGH_W = SEC_W - SEC_LOW_W;
 
   sec_t sec_step;
-  sec_t sec_sum;
-  sec_t sec_carry;
+  logic [SEC_LOW_W-1:0] sec_sum;
+  logic [SEC_LOW_W:0] sec_carry;
   logic [SEC_LOW_W-1:0] up_sum;
   logic [SEC_LOW_W-1:0] up_carry;
   sec_t sec_base;
@@ -587,19 +592,19 @@ module agr_phc
   (* keep *) logic [SEC_HIGH_W-1:0] high_plain;
   (* keep *) logic [SEC_HIGH_W-1:0] high_carry;
 
-  // carry-save pairs of sec + step and of sec + step + 1
-  assign sec_step = shadow_sec_r & step_sec_mask;
-  assign sec_sum = tod_r.sec ^ sec_step;
-  assign sec_carry = {tod_r.sec[SEC_W-2:0] & sec_step[SEC_W-2:0], 1'b0};
-  assign up_sum = sec_sum[SEC_LOW_W-1:0] ^ SEC_LOW_W'(1);
+  // low carry-save pairs of sec + step and of sec + step + 1
+  assign sec_step = fire_step_r ? shadow_sec_r : '0;
+  assign sec_sum = tod_r.sec[SEC_LOW_W-1:0] ^ sec_step[SEC_LOW_W-1:0];
+  assign sec_carry = {tod_r.sec[SEC_LOW_W-1:0] & sec_step[SEC_LOW_W-1:0], 1'b0};
+  assign up_sum = sec_sum ^ SEC_LOW_W'(1);
   assign up_carry = sec_carry[SEC_LOW_W-1:0] | SEC_LOW_W'({tod_r.sec[0] | sec_step[0], 1'b0});
 
-  assign low_down = {1'b0, sec_sum[SEC_LOW_W-1:0]} + {1'b0, sec_carry[SEC_LOW_W-1:0]};
-  assign low_base = {1'b0, sec_sum[SEC_LOW_W-1:0]} + {1'b0, sec_carry[SEC_LOW_W-1:0]}
+  assign low_down = {1'b0, tod_r.sec[SEC_LOW_W-1:0]} + {1'b0, sec_step[SEC_LOW_W-1:0]};
+  assign low_base = {1'b0, tod_r.sec[SEC_LOW_W-1:0]} + {1'b0, sec_step[SEC_LOW_W-1:0]}
       + (SEC_LOW_W + 1)'(fire_fold_r);
-  assign low_up = {1'b0, up_sum} + {1'b0, up_carry} + (SEC_LOW_W + 1)'(fire_fold_r);
-  assign high_plain = sec_sum[SEC_W-1:SEC_LOW_W] + sec_carry[SEC_W-1:SEC_LOW_W];
-  assign high_carry = sec_sum[SEC_W-1:SEC_LOW_W] + sec_carry[SEC_W-1:SEC_LOW_W] + 1'b1;
+  assign low_up = {1'b0, up_sum} + {sec_carry[SEC_LOW_W], up_carry} + (SEC_LOW_W + 1)'(fire_fold_r);
+  assign high_plain = tod_r.sec[SEC_W-1:SEC_LOW_W] + sec_step[SEC_W-1:SEC_LOW_W];
+  assign high_carry = tod_r.sec[SEC_W-1:SEC_LOW_W] + sec_step[SEC_W-1:SEC_LOW_W] + 1'b1;
 
   assign sec_down = {low_down[SEC_LOW_W] ? high_carry : high_plain, low_down[SEC_LOW_W-1:0]};
   assign sec_base = {low_base[SEC_LOW_W] ? high_carry : high_plain, low_base[SEC_LOW_W-1:0]};
@@ -628,59 +633,41 @@ module agr_phc
     return value ^ (value >> 1);
   endfunction
 
-  // The low part takes the increment and the high part only its carry. A flag
-  // for each high group holds that the high bits below it are all ones. The
-  // flags are prepared a cycle ahead, so only an AND and one group increment
-  // sit behind the carry.
+  // The low part takes the increment and the high part only its carry. The
+  // flag that the high bits below a group are all ones comes from the
+  // register alongside the low sum, so only an AND and a toggle sit behind
+  // the carry.
   logic [RES_LOW_W:0] res_low_sum;
   logic res_carry;
   logic [RES_PAD_W-1:0] res_high;
   logic [RES_PAD_W-1:0] res_high_nxt;
   logic [RES_GROUPS-1:0] group_carry;
-  logic [RES_GROUPS-1:1] below_near;
-  logic [RES_PAD_W-1:0] below_mask;
+  logic [RES_PAD_W-1:0] toggle_mask;
+  logic [RES_GROUPS-1:0] below_ones;
 
-  // The low sum is split at its half, its upper half summed for both carries,
-  // so the carry into the high groups passes half the bits. The halves are
-  // kept as built, because synthesis otherwise merges them into one chain.
-  localparam int RES_SPLIT_W = RES_LOW_W / 2;
-  localparam int RES_TOP_W = RES_LOW_W - RES_SPLIT_W;
-
-  logic [RES_SPLIT_W:0] res_split_sum;
-  (* keep *) logic [RES_TOP_W:0] res_top_plain;
-  (* keep *) logic [RES_TOP_W:0] res_top_carry;
-
-  assign res_split_sum = {1'b0, res_r[RES_SPLIT_W-1:0]} + {1'b0, incr_r[RES_SPLIT_W-1:0]};
-  assign res_top_plain = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +
-      {1'b0, incr_r[RES_LOW_W-1:RES_SPLIT_W]};
-  assign res_top_carry = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +
-      {1'b0, incr_r[RES_LOW_W-1:RES_SPLIT_W]} + 1'b1;
-  assign res_low_sum = {
-    res_split_sum[RES_SPLIT_W] ? res_top_carry : res_top_plain, res_split_sum[RES_SPLIT_W-1:0]
-  };
+  assign res_low_sum = {1'b0, res_r[RES_LOW_W-1:0]} + {1'b0, incr_r};
   assign res_carry = res_low_sum[RES_LOW_W];
   assign res_high = RES_PAD_W'(res_r[RES_W-1:RES_LOW_W]);
 
-  // group increments
+  // Group increments. A bit toggles with the carry when the bits below it in
+  // its group are all ones, and those masks come from the register alone, so
+  // no carry ripples through a group behind the low sum.
   always_comb begin
-    group_carry[0] = res_carry;
+    below_ones = '0;
+    below_ones[0] = 1'b1;
     for (int group = 1; group < RES_GROUPS; group++) begin
-      group_carry[group] = res_carry & res_ones_r[group];
+      below_ones[group] = below_ones[group-1] & (&res_high[(group-1)*RES_GROUP_W+:RES_GROUP_W]);
     end
-    for (int group = 0; group < RES_GROUPS; group++) begin
-      res_high_nxt[group*RES_GROUP_W+:RES_GROUP_W] =
-          res_high[group*RES_GROUP_W+:RES_GROUP_W] + RES_GROUP_W'(group_carry[group]);
-    end
-  end
-
-  // With a carry the bits below a group turn all ones only from all ones but
-  // bit zero, so the next flags need the carry only at a final select.
-  always_comb begin
-    below_mask = '0;
-    for (int group = 1; group < RES_GROUPS; group++) begin
-      below_mask = (RES_PAD_W'(1) << (group * RES_GROUP_W)) - 1'b1;
-      below_near[group] = (res_high & below_mask) == (below_mask ^ RES_PAD_W'(1));
-      res_ones_nxt[group] = res_carry ? below_near[group] : res_ones_r[group];
+    group_carry = below_ones & {RES_GROUPS{res_carry}};
+    toggle_mask = '0;
+    for (int bit_index = 0; bit_index < RES_PAD_W; bit_index++) begin
+      if (bit_index % RES_GROUP_W == 0) begin
+        toggle_mask[bit_index] = 1'b1;
+      end else begin
+        toggle_mask[bit_index] = toggle_mask[bit_index-1] & res_high[bit_index-1];
+      end
+      res_high_nxt[bit_index] = res_high[bit_index]
+          ^ (group_carry[bit_index/RES_GROUP_W] & toggle_mask[bit_index]);
     end
   end
 
@@ -721,14 +708,13 @@ module agr_phc
     if (!i_rst_n) begin
       tod_r        <= '0;
       res_r        <= '0;
-      res_ones_r   <= '0;
       slew_mag_r   <= '0;
-      slew_neg_r   <= 1'b0;
-      slew_term_r  <= '0;
+      slew_neg_r   <= '0;
+      slew_extra_r <= 1'b0;
+      slew_delta_r <= '0;
       jump_state_r <= JUMP_IDLE;
       jump_load_r  <= 1'b0;
       fire_step_r  <= 1'b0;
-      step_copy_r  <= '0;
       fire_fold_r  <= 1'b0;
       hold_r       <= '0;
       epoch_gray_r <= '0;
@@ -738,14 +724,13 @@ module agr_phc
     end else begin
       tod_r        <= tod_nxt;
       res_r        <= res_nxt;
-      res_ones_r   <= res_ones_nxt;
       slew_mag_r   <= slew_mag_nxt;
-      slew_neg_r   <= slew_neg_nxt;
-      slew_term_r  <= slew_term_nxt;
+      slew_neg_r   <= {2{slew_neg_nxt}};
+      slew_extra_r <= slew_extra_nxt;
+      slew_delta_r <= slew_delta_nxt;
       jump_state_r <= jump_state_nxt;
       jump_load_r  <= jump_load_nxt;
       fire_step_r  <= fire_step_nxt;
-      step_copy_r  <= {STEP_COPIES{fire_step_nxt}};
       fire_fold_r  <= fire_fold_nxt;
       hold_r       <= hold_nxt;
       epoch_gray_r <= epoch_gray_nxt;
@@ -805,19 +790,8 @@ module agr_phc
   assert property (wrap_down |-> fire_fold_r);
 
   // residence counter
-  logic [RES_GROUPS-1:1] res_ones_check;
-
-  always_comb begin
-    for (int group = 1; group < RES_GROUPS; group++) begin
-      res_ones_check[group] = 1'b1;
-      for (int position = 0; position < group * RES_GROUP_W; position++) begin
-        res_ones_check[group] &= res_r[RES_LOW_W+position];
-      end
-    end
-  end
-
-  a_res_ones :
-  assert property (res_ones_r == res_ones_check);
+  a_res_step :
+  assert property (res_nxt == res_r + RES_W'(incr_r));
   a_res_gray_step :
   assert property (past_valid_r |-> res_gray_single);
   a_res_gray_value :
@@ -836,8 +810,6 @@ module agr_phc
   assert property (jump_state_r == JUMP_ARMED |-> hold_r != '0);
   a_jump_fire_hold :
   assert property (jump_fire |-> hold_r == '0);
-  a_step_copies :
-  assert property (step_copy_r == {STEP_COPIES{fire_step_r}});
   a_fire_step :
   assert property (fire_step_r == (jump_fire & ~jump_load_r));
   a_fire_fold :
@@ -849,14 +821,22 @@ module agr_phc
   a_shadow_nsec_hold :
   assert property (jump_pending |=> $stable(shadow_nsec_r));
 
-  // slew
+  // slew, against the whole remainder
+  logic [SLEW_MAG_W:0] slew_remainder;
+
+  assign slew_remainder = {1'b0, slew_mag_r} + ((SLEW_MAG_W + 1)'(slew_extra_r) << SLEW_LOW_W);
+
   a_slew_amount :
-  assert property (slew_amount == ((slew_mag_r >= SLEW_MAG_W'(slew_rate_r)) ?
-      slew_rate_r : slew_mag_r[SLEW_RATE_W-1:0]));
+  assert property (slew_delta_r == ((slew_remainder >= (SLEW_MAG_W + 1)'(slew_rate_r)) ?
+      slew_rate_r : slew_remainder[SLEW_RATE_W-1:0]));
   a_slew_within :
-  assert property (SLEW_MAG_W'(slew_amount) <= slew_mag_r);
+  assert property ((SLEW_MAG_W + 1)'(slew_delta_r) <= slew_remainder);
   a_slew_shrinks :
-  assert property (!do_slew |=> slew_mag_r <= $past(slew_mag_r));
+  assert property (!do_slew |=> slew_remainder <= $past(slew_remainder));
+  a_slew_extra :
+  assert property (slew_extra_r |-> slew_neg_r[0]);
+  a_slew_neg_copy :
+  assert property (slew_neg_r[1] == slew_neg_r[0]);
 
   // acquisition snapshot
   a_snap_one :
