@@ -123,9 +123,17 @@ module agr_phc
   logic slew_extra_r, slew_extra_nxt;
   logic [SLEW_RATE_W-1:0] slew_delta_r;
 
+  // Copies of the step flag, each gating one quarter of the step operands,
+  // because a single flag with 78 loads put half a nanosecond on the
+  // time-of-day sum.
+  localparam int STEP_COPIES = 4;
+
   jump_state_e jump_state_r, jump_state_nxt;
   logic jump_load_r, jump_load_nxt;
   logic fire_step_r, fire_step_nxt;
+  (* keep *) logic [STEP_COPIES-1:0] step_copy_r;
+  nsec_t step_nsec_mask;
+  sec_t step_sec_mask;
   logic fire_fold_r, fire_fold_nxt;
   logic [HOLD_W-1:0] hold_r, hold_nxt;
   logic [1:0] epoch_gray_r, epoch_gray_nxt;
@@ -331,6 +339,8 @@ module agr_phc
       & (hold_r[HOLD_W-1:1] == '0);
   assign fire_step_nxt = fire_soon & ~jump_load_r;
   assign fire_fold_nxt = fire_step_nxt & (shadow_nsec_r >= FOLD_NSEC);
+  assign step_nsec_mask = {{(NSEC_W / 2){step_copy_r[1]}}, {(NSEC_W / 2){step_copy_r[0]}}};
+  assign step_sec_mask = {{(SEC_W / 2){step_copy_r[3]}}, {(SEC_W / 2){step_copy_r[2]}}};
 
   always_comb begin
     jump_state_nxt = jump_state_r;
@@ -495,7 +505,7 @@ module agr_phc
     {SLEW_RATE_W - SLEW_RATE_W / 2{slew_neg_r[1]}}, {SLEW_RATE_W / 2{slew_neg_r[0]}}
   };
   assign slew_term = {~slew_neg_r[1], slew_delta_r ^ slew_sign};
-  assign step_term = fire_step_r ? {2'b00, shadow_nsec_r, {FRAC_W{1'b0}}} : '0;
+  assign step_term = {2'b00, shadow_nsec_r & step_nsec_mask, {FRAC_W{1'b0}}};
   assign keep_bias = fire_fold_r ? KEEP_FOLD : KEEP_PLAIN;
   assign wrap_bias = fire_fold_r ? WRAP_FOLD : WRAP_PLAIN;
 
@@ -517,16 +527,22 @@ module agr_phc
     return UPPER_W'(({a, carry_in} + {b, carry_in}) >> 1);
   endfunction
 
-  // The shared part is itself split, its upper half summed for both carries
-  // out of the lower half, so no carry runs through all of its bits. The
-  // split sums are kept as built, because synthesis otherwise merges the
-  // selects back into one carry chain.
-  localparam int SHARED_LOW_W = SHARED_W / 2;
-  localparam int SHARED_HIGH_W = SHARED_W - SHARED_LOW_W;
+  // The shared part is itself split in three, the middle and upper thirds
+  // summed for both carries into them, so no carry runs through more than a
+  // third of its bits. The split sums are kept as built, because synthesis
+  // otherwise merges the selects back into one carry chain.
+  localparam int SHARED_LOW_W = SHARED_W / 3;
+  localparam int SHARED_MID_W = SHARED_W / 3;
+  localparam int SHARED_HIGH_W = SHARED_W - SHARED_LOW_W - SHARED_MID_W;
+  localparam int SHARED_MID_LSB = SHARED_LOW_W;
+  localparam int SHARED_HIGH_LSB = SHARED_LOW_W + SHARED_MID_W;
 
   logic [SHARED_LOW_W:0] shared_low;
+  (* keep *) logic [SHARED_MID_W:0] shared_mid_plain;
+  (* keep *) logic [SHARED_MID_W:0] shared_mid_carry;
   (* keep *) logic [SHARED_HIGH_W:0] shared_high_plain;
   (* keep *) logic [SHARED_HIGH_W:0] shared_high_carry;
+  logic [SHARED_MID_W:0] shared_mid;
   logic [SHARED_W:0] shared_total;
   logic shared_carry;
   (* keep *) logic [UPPER_W-1:0] keep_upper_plain;
@@ -535,12 +551,19 @@ module agr_phc
   (* keep *) logic [UPPER_W-1:0] wrap_upper_carry;
 
   assign shared_low = {1'b0, keep_sum[SHARED_LOW_W-1:0]} + {1'b0, keep_carry[SHARED_LOW_W-1:0]};
-  assign shared_high_plain = {1'b0, keep_sum[SHARED_W-1:SHARED_LOW_W]} +
-      {1'b0, keep_carry[SHARED_W-1:SHARED_LOW_W]};
-  assign shared_high_carry = {1'b0, keep_sum[SHARED_W-1:SHARED_LOW_W]} +
-      {1'b0, keep_carry[SHARED_W-1:SHARED_LOW_W]} + 1'b1;
+  assign shared_mid_plain = {1'b0, keep_sum[SHARED_HIGH_LSB-1:SHARED_MID_LSB]} +
+      {1'b0, keep_carry[SHARED_HIGH_LSB-1:SHARED_MID_LSB]};
+  assign shared_mid_carry = {1'b0, keep_sum[SHARED_HIGH_LSB-1:SHARED_MID_LSB]} +
+      {1'b0, keep_carry[SHARED_HIGH_LSB-1:SHARED_MID_LSB]} + 1'b1;
+  assign shared_high_plain = {1'b0, keep_sum[SHARED_W-1:SHARED_HIGH_LSB]} +
+      {1'b0, keep_carry[SHARED_W-1:SHARED_HIGH_LSB]};
+  assign shared_high_carry = {1'b0, keep_sum[SHARED_W-1:SHARED_HIGH_LSB]} +
+      {1'b0, keep_carry[SHARED_W-1:SHARED_HIGH_LSB]} + 1'b1;
+  assign shared_mid = shared_low[SHARED_LOW_W] ? shared_mid_carry : shared_mid_plain;
   assign shared_total = {
-    shared_low[SHARED_LOW_W] ? shared_high_carry : shared_high_plain, shared_low[SHARED_LOW_W-1:0]
+    shared_mid[SHARED_MID_W] ? shared_high_carry : shared_high_plain,
+    shared_mid[SHARED_MID_W-1:0],
+    shared_low[SHARED_LOW_W-1:0]
   };
   assign shared_carry = shared_total[SHARED_W];
   assign keep_upper_plain = upper_add(
@@ -593,7 +616,7 @@ module agr_phc
   (* keep *) logic [SEC_HIGH_W-1:0] high_carry;
 
   // low carry-save pairs of sec + step and of sec + step + 1
-  assign sec_step = fire_step_r ? shadow_sec_r : '0;
+  assign sec_step = shadow_sec_r & step_sec_mask;
   assign sec_sum = tod_r.sec[SEC_LOW_W-1:0] ^ sec_step[SEC_LOW_W-1:0];
   assign sec_carry = {tod_r.sec[SEC_LOW_W-1:0] & sec_step[SEC_LOW_W-1:0], 1'b0};
   assign up_sum = sec_sum ^ SEC_LOW_W'(1);
@@ -645,7 +668,24 @@ module agr_phc
   logic [RES_PAD_W-1:0] toggle_mask;
   logic [RES_GROUPS-1:0] below_ones;
 
-  assign res_low_sum = {1'b0, res_r[RES_LOW_W-1:0]} + {1'b0, incr_r};
+  // The low sum is split at its half, its upper half summed for both carries,
+  // so the carry into the high groups passes half the bits. The halves are
+  // kept as built, because synthesis otherwise merges them into one chain.
+  localparam int RES_SPLIT_W = RES_LOW_W / 2;
+  localparam int RES_TOP_W = RES_LOW_W - RES_SPLIT_W;
+
+  logic [RES_SPLIT_W:0] res_split_sum;
+  (* keep *) logic [RES_TOP_W:0] res_top_plain;
+  (* keep *) logic [RES_TOP_W:0] res_top_carry;
+
+  assign res_split_sum = {1'b0, res_r[RES_SPLIT_W-1:0]} + {1'b0, incr_r[RES_SPLIT_W-1:0]};
+  assign res_top_plain = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +
+      {1'b0, incr_r[RES_LOW_W-1:RES_SPLIT_W]};
+  assign res_top_carry = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +
+      {1'b0, incr_r[RES_LOW_W-1:RES_SPLIT_W]} + 1'b1;
+  assign res_low_sum = {
+    res_split_sum[RES_SPLIT_W] ? res_top_carry : res_top_plain, res_split_sum[RES_SPLIT_W-1:0]
+  };
   assign res_carry = res_low_sum[RES_LOW_W];
   assign res_high = RES_PAD_W'(res_r[RES_W-1:RES_LOW_W]);
 
@@ -715,6 +755,7 @@ module agr_phc
       jump_state_r <= JUMP_IDLE;
       jump_load_r  <= 1'b0;
       fire_step_r  <= 1'b0;
+      step_copy_r  <= '0;
       fire_fold_r  <= 1'b0;
       hold_r       <= '0;
       epoch_gray_r <= '0;
@@ -731,6 +772,7 @@ module agr_phc
       jump_state_r <= jump_state_nxt;
       jump_load_r  <= jump_load_nxt;
       fire_step_r  <= fire_step_nxt;
+      step_copy_r  <= {STEP_COPIES{fire_step_nxt}};
       fire_fold_r  <= fire_fold_nxt;
       hold_r       <= hold_nxt;
       epoch_gray_r <= epoch_gray_nxt;
@@ -810,6 +852,8 @@ module agr_phc
   assert property (jump_state_r == JUMP_ARMED |-> hold_r != '0);
   a_jump_fire_hold :
   assert property (jump_fire |-> hold_r == '0);
+  a_step_copies :
+  assert property (step_copy_r == {STEP_COPIES{fire_step_r}});
   a_fire_step :
   assert property (fire_step_r == (jump_fire & ~jump_load_r));
   a_fire_fold :
