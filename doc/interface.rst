@@ -1185,7 +1185,7 @@ fan-out. The storage is the latch array of the register-file wrapper, 32 entries
      - 4,777 cells, 596 flip-flops, 2,055 latches, worst slack 0 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 4,831 cells, 596 flip-flops, 2,055 latches
+     - 4,835 cells, 596 flip-flops, 2,055 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
      - 729 cells, 548 flip-flops, 8 latches

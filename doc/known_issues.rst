@@ -59,33 +59,37 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 71,989 cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports 70,694 cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
-       made the queue storage a latch array. This attempt clocked every register group that loads on a
-       condition through a gated bank (agr_bank), moved the event counters into a latch array, took the
-       follower settings through the commit handshake and shared the register decode of agr_phc and
-       agr_event (75,880 to 69,867 cells). The timing repairs that followed added about 2,560 cells, most of
-       them the CRC tree that the FCS unit now needs for lanes 0 and 1 of the word in R6. A gated bank saves
-       one cell per bit, because the inverter behind the flip-flop's inverted output stays, and a bank with
-       reset saves none, so gating could not close the gap. That inverter goes where a register holds its
-       value inverted and is copied into another register or drives a port. The core registers of the
-       mailboxes and the grant and intake stages of the queue do so, which took the four mailboxes from
-       1,211 to 729 cells and the queue from 4,887 to 4,831. The eight paths take 53,490 cells against their
-       budget of 40,000.
+       made the queue storage a latch array. A third clocked every register group that loads on a condition
+       through a gated bank (agr_bank), moved the event counters into a latch array, took the follower
+       settings through the commit handshake and shared the register decode of agr_phc and agr_event
+       (75,880 to 69,867 cells), and its timing repairs added about 2,560, most of them the CRC tree that the
+       FCS unit needs for lanes 0 and 1 of the word in R6 (72,425). A gated bank saves one cell per bit,
+       because the inverter behind the flip-flop's inverted output stays, and a bank with reset saves none.
+       The fourth attempt removed that inverter where a register is copied into another register or drives
+       a port, by holding the value inverted (the core registers of the mailboxes, 1,211 to 729 cells, and
+       the grant and intake stages of the queue), factored the four-byte CRC advances of the FCS unit into
+       a generated table of shared XOR terms (about 95 cells a path), narrowed the gain shifts and the lock
+       compare of the followers (4,281 to 4,081) and rebuilt the slew and residence logic of agr_phc (3,601
+       to 3,371, after its timing repair). The eight paths take 52,586 cells against their budget of 40,000.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,171 flip-flops and, apart from them, 2,597 latches (2,048 of the queue
-       storage, 384 of the counter storage and 165 of clock gates). The eight paths hold 7,369, of which
-       3,488 are the delay lines and their fill flags. Gating removes no flip-flop, and the timing repair of
-       the editor added 26 flip-flops per path.
+     - Missed. make synth reports 11,163 flip-flops and, apart from them, 2,597 latches (2,048 of the queue
+       storage, 384 of the counter storage and 165 of clock gates). The eight paths hold 7,365, of which
+       3,488 are the delay lines and their fill flags. Gating and inverted storage remove no flip-flop, and
+       the flip-flops that remain in the followers, the queue and the mailboxes are the ones that the
+       specification's registers, holding registers and crossings need.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - Missed by ideal clocks before repair, and the margin is missed. The worst slack is −59 ps, on the
-       time-of-day register of agr_phc (from fire_step_r), a path that the inverted registers of the queue
-       and its mailboxes do not touch. agr_phc is unchanged and met the clock before, but any change of the
-       RTL draws the cells of every block anew. The clock-gate latches, which borrow time from their open
-       phase, report 0 ps. The synthesis tool's estimate of the layout misses the clock by 8 ps, on the read
-       of the queue's latch array into o_prdata, which gets half a cycle. Across runs of slightly different
-       RTL the worst flip-flop endpoints moved by about 240 ps, so the result is not robust. The layout of
-       the one-port build meets the clock at both corners (section 3).
+     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps, on
+       clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has 32 ps
+       to spare (the line register of an egress path). The synthesis tool's estimate of the layout misses
+       the clock by 7 ps, on the read of the queue's latch array into o_prdata, which gets half a cycle.
+       Every change of the RTL draws the cells of every block anew, so the result is not robust. Runs of the
+       same RTL at synthesis seeds 0 to 3 (outside the make targets) gave worst flip-flop endpoints from
+       -107 ps to +65 ps. The worst, at seed 1, is the trailer lane of the checksum unit into the line
+       register of an egress path. agr_phc failed at two of those seeds by up to 192 ps before its step flag
+       was copied and its sums were split further, and it kept at least 15 ps at every seed after. The
+       layout of the one-port build meets the clock at both corners (section 3).
    * - Budgets of the blocks (make synth, table in the README)
      - The path, the queue with its mailboxes, the followers and agr_phc are over their cell budgets, and
        every block but agr_regs with agr_rxcfg is over its flip-flop budget.

@@ -103,10 +103,10 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 72,425 (missed) | at most 60,000 | synth |
-| Flip-flops | 11,171, and apart from them 2,597 latches of the queue and counter storage and of clock gates (missed) | at most 10,000 | synth |
-| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 5 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
-| Clock by the synthesis tool's layout estimate | met with 13 ps to spare | 2.56 ns | synth |
+| Cells | 70,694 (missed) | at most 60,000 | synth |
+| Flip-flops | 11,163, and apart from them 2,597 latches of the queue and counter storage and of clock gates (missed) | at most 10,000 | synth |
+| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 32 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
+| Clock by the synthesis tool's layout estimate | missed by 7 ps, on the read of the queue's latch array into o_prdata | 2.56 ns | synth |
 | Layout of the one-port build | 29,537 cells, 4,104.7 µm² of cells in 8,049.9 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
 | Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 39.1 ps (WC) and 13.7 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
@@ -128,15 +128,15 @@ from one run of make synth.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 53,381 | 5,456 | 7,369 (and 100 latches) |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 6,098 | 700 | 1,144 (and 2,063 latches) |
-| agr_tfollow | 4 | 4,000 | 4,281 | 480 | 628 |
-| agr_phc | 1 | 3,000 | 3,601 | 600 | 655 (and 9 latches) |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,448 | 1,150 | 1,081 (and 418 latches) |
-| agr_event | 1 | 1,500 | 1,198 | 150 | 186 (and 7 latches) |
-| agr_top (watches, synchronizers) | 1 | 500 | 418 | 100 | 108 |
+| agr_path | 8 | 40,000 | 52,586 | 5,456 | 7,365 (and 100 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,564 | 700 | 1,144 (and 2,063 latches) |
+| agr_tfollow | 4 | 4,000 | 4,081 | 480 | 624 |
+| agr_phc | 1 | 3,000 | 3,371 | 600 | 655 (and 9 latches) |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,485 | 1,150 | 1,081 (and 418 latches) |
+| agr_event | 1 | 1,500 | 1,203 | 150 | 186 (and 7 latches) |
+| agr_top (watches, synchronizers) | 1 | 500 | 404 | 100 | 108 |
 | Margin | | 2,500 | | 1,364 | |
-| Total | | 60,000 | 72,425 | 10,000 | 11,171 |
+| Total | | 60,000 | 70,694 | 10,000 | 11,163 |
 
 Both area targets are missed, and doc/known_issues.rst gives the attempts and the details. No release is
 declared while a target is missed.
