@@ -99,7 +99,8 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
        reset.rx.start_first_cycle
    * - Settings commit, dropped commits and the late copy of a commit dropped while the receive clock is
        stopped
-     - commit_late_copy, reset_rx0 to reset_rx3, time_actions, time_follower_settings
+     - commit_late_copy, reset_rx0 to reset_rx3, time_actions, time_follower_settings, tb_agr_path
+       (settings turning invalid 1 to 7 cycles after the sample)
      - irq.commit_drop, commit.drop_stopped
    * - Clock-gated banks
      - tb_agr_bank, and the assertions of agr_bank in every simulation
