@@ -111,15 +111,16 @@ The checks below are narrower than their names suggest, or were not run in full.
        file and of the clock-gated banks, which borrow time from the open phase and report zero slack by
        construction, with no negative total. The first layout of this design missed hold by 0.49 ps at the
        fast corner, on the gating check of a bank's clock gate whose latch and AND gate sat on different
-       leaves of the clock tree. With hold repaired to 15 ps beyond every check the worst hold slack is
-       13.7 ps at the fast corner and 39.1 ps at the slow one.
+       leaves of the clock tree. With hold repaired to 15 ps beyond every check the worst hold slack of the
+       final layout is 12.1 ps at the fast corner and 42.0 ps at the slow one. The synthesis step of make pnr
+       reports -60 ps by ideal clocks before repair, which the layout's repair closes.
    * - Equivalence of the routed netlist (make lec)
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
        has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
        fail. It runs the same check on two copies of the routed netlist, one with o_pready inverted and one
        with the data input of the flip-flop behind o_pps inverted, and the equivalence checker refuted both
-       with that output named, in 146 s and 197 s (144 s and 157 s in an earlier run), against 44 s of make
-       lec on the unchanged netlist. The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
+       with that output named, in 140 s and 136 s on the final layout (146 s and 197 s, and 144 s and 157 s,
+       on an earlier one). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
        plant a fault at the data input of a receive-path flip-flop (XOR to XNOR, AND to OR, an input stuck
        at 0), and lec-fault-xor with LEC_FAULT_INSTANCE set changed a XOR gate ten gates deep in the
        transmit CRC tree to XNOR. Each ran once on one layout and was refuted in 192 to 261 s (table in

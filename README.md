@@ -107,10 +107,10 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Flip-flops | 11,163, and apart from them 2,597 latches of the queue and counter storage and of clock gates (missed) | at most 10,000 | synth |
 | Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 32 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
 | Clock by the synthesis tool's layout estimate | missed by 7 ps, on the read of the queue's latch array into o_prdata | 2.56 ns | synth |
-| Layout of the one-port build | 29,537 cells, 4,104.7 µm² of cells in 8,049.9 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
-| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 39.1 ps (WC) and 13.7 ps (BC) | no negative slack | pnr |
+| Layout of the one-port build | 28,918 cells, 4,029.2 µm² of cells in 7,905.2 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
+| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 42.0 ps (WC) and 12.1 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
-| Planted faults in the routed netlist | inverted o_pready refuted in 146 s, inverted flip-flop input behind o_pps refuted in 197 s (355 s for the whole target) | refuted within 900 s | lec-fault |
+| Planted faults in the routed netlist | inverted o_pready refuted in 140 s, inverted flip-flop input behind o_pps refuted in 136 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 98.2% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
 | Cover points of the verification plan | 100 of 100 hit | every point hit | coverage |
