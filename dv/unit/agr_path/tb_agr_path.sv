@@ -981,37 +981,22 @@ module tb_agr_path;
     stream.send(frame);
   endtask
 
-  // The follower loses lock 1 to 7 cycles after the sample cycle, for four
-  // cycles. Up to the sixth cycle the frame's time is invalid, and a lock
-  // lost in the seventh cycle leaves it valid.
-  task automatic send_lock_drops(path_stream stream);
-    frame_t frame;
-    for (int drop = 1; drop <= 7; drop++) begin
-      for (int kind = 0; kind < 2; kind++) begin
-        frame           = frame_default();
-        frame.kind      = kind[0] ? KIND_IPV4 : KIND_L2;
-        frame.lane4     = drop[0];
-        frame.msg_type  = kind[0] ? 2 : 0;
-        frame.gap       = 40;
-        frame.lock_drop = drop;
-        stream.send(frame);
-      end
-    end
-  endtask
-
-  // The ingress settings turn invalid 1 to 7 cycles after the sample cycle,
-  // for four cycles, as after the late copy of a dropped commit. Up to the
-  // sixth cycle the frame counts as sampled without settings.
-  task automatic send_settings_drops(path_stream stream);
+  // The follower loses lock, or the ingress settings turn invalid as after
+  // the late copy of a dropped commit, 1 to 7 cycles after the sample cycle,
+  // for four cycles. Up to the sixth cycle the frame counts as sampled
+  // without a valid time or without settings, and a drop in the seventh
+  // cycle leaves it valid.
+  task automatic send_drops(path_stream stream, bit settings);
     frame_t frame;
     for (int drop = 1; drop <= 7; drop++) begin
       for (int kind = 0; kind < 2; kind++) begin
         frame          = frame_default();
         frame.kind     = kind[0] ? KIND_IPV4 : KIND_L2;
-        frame.lane4    = !drop[0];
-        frame.msg_type = kind[0] ? 0 : 2;
+        frame.lane4    = drop[0] ^ settings;
+        frame.msg_type = (kind[0] ^ settings) ? 2 : 0;
         frame.gap      = 40;
-        frame.set_drop = drop;
+        if (settings) frame.set_drop = drop;
+        else frame.lock_drop = drop;
         stream.send(frame);
       end
     end
@@ -1357,10 +1342,10 @@ module tb_agr_path;
     send_tag_errors(rx);
 
     // lock lost within and just after the time window of the sample
-    send_lock_drops(rx);
+    send_drops(rx, 1'b0);
 
     // settings invalid within and just after the window of the sample
-    send_settings_drops(rx);
+    send_drops(rx, 1'b1);
 
     // Close frames of 64 bytes with two tags, 80 bytes from start to start,
     // so the last correction word meets the next sample.
