@@ -112,8 +112,8 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
 | Planted faults in the routed netlist | inverted o_pready refuted in 140 s, inverted flip-flop input behind o_pps refuted in 136 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
-| Line and branch coverage | 98.2% of lines and 98.2% of branches of rtl/, no exclusions | 90% | coverage |
-| Cover points of the verification plan | 100 of 100 hit | every point hit | coverage |
+| Line and branch coverage | 97.2% of lines and 97.3% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs, which run at elaboration only) | 90% | coverage |
+| Cover points of the verification plan | 101 of 101 hit | every point hit | coverage |
 | Planted faults | 40 rows: 37 caught by their test, M023 proved equal, M022 and M027 waived by reasoning | caught | mutants |
 
 The layout is made at NUM_PORTS=1 from the same SDC as the default build's synthesis, with syn/config.mk,
