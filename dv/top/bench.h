@@ -40,6 +40,10 @@ constexpr int MAX_VLAN = AGR_MAX_VLAN;
 constexpr int TSQ_DEPTH = AGR_TSQ_DEPTH;
 constexpr int LATENCY = 6;
 constexpr uint64_t CORE_PERIOD_FS = 2560000;
+constexpr uint64_t US_FS = 1000000000ull;
+
+// OP codes of the action table
+constexpr int PASS = 0, SUB = 1, ADD = 2, INSERT = 3;
 
 // follower rules of the specification
 constexpr long double ACCURACY_UNITS = 167772.16L;   // 2.56 ns in 2^-16 ns

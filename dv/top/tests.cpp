@@ -14,7 +14,6 @@ using namespace bench;
 
 namespace {
 
-constexpr int PASS = 0, SUB = 1, ADD = 2, INSERT = 3;
 
 // ----------------------------------------------------------------------------
 // Common steps

@@ -14,9 +14,7 @@ using namespace bench;
 
 namespace {
 
-constexpr int PASS = 0;
 constexpr int KIND_EDITED = 0, KIND_SKIPPED = 1, KIND_ERRORED = 2;
-constexpr uint64_t US_FS = 1000000000ull;
 
 // ----------------------------------------------------------------------------
 // Late copy of a dropped commit

@@ -11,7 +11,6 @@ using namespace bench;
 
 namespace {
 
-constexpr int PASS = 0, ADD = 2;
 
 // ----------------------------------------------------------------------------
 // Common steps

@@ -19,7 +19,6 @@ using agr_model::Units;
 
 namespace {
 
-constexpr int PASS = 0, SUB = 1, ADD = 2, INSERT = 3;
 
 // ----------------------------------------------------------------------------
 // Bounds

@@ -16,8 +16,6 @@ using namespace bench;
 
 namespace {
 
-constexpr int PASS = 0, SUB = 1, ADD = 2;
-constexpr uint64_t US_FS = 1000000000ull;
 constexpr double UNITS_PER_NS = 65536.0;
 constexpr double MEAN_LIMIT_NS = 0.5;
 constexpr double MEAN_FROM_PPM = 20.0;
