@@ -4,6 +4,7 @@ rtl/agr_sync.sv
 rtl/agr_sync_hs.sv
 rtl/agr_clock_gate.sv
 rtl/agr_bank.sv
+rtl/agr_latch_bank.sv
 rtl/agr_ram.sv
 rtl/agr_gmii.sv
 rtl/agr_parse.sv

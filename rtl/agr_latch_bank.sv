@@ -1,0 +1,64 @@
+// ============================================================================
+// agr_latch_bank.sv: one-row latch bank for held state
+// ============================================================================
+module agr_latch_bank #(
+    parameter int WIDTH = 1
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_en,
+    input  logic [WIDTH-1:0] i_d,
+    output logic [WIDTH-1:0] o_q
+);
+
+  logic en_r;
+  logic clk_n;
+  logic bank_clk;
+
+  // The enable is registered, and the gate on the inverted clock opens the
+  // latches in the low phase of the cycle after the enable. They close at the
+  // next rising edge, so every register samples the new value from that edge
+  // on, as it would from a register bank. Nothing samples at the falling
+  // edge, so both simulators agree. The writer must hold i_d through the
+  // cycle after the enable. A write in reset is dropped, and the rows hold
+  // no reset value, so every reader waits for a first write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      en_r <= 1'b0;
+    end else begin
+      en_r <= i_en;
+    end
+  end
+
+  assign clk_n = ~i_clk;
+
+  agr_clock_gate u_gate (
+      .i_clk(clk_n),
+      .i_en (en_r),
+      .o_clk(bank_clk)
+  );
+
+  always_latch begin
+    if (bank_clk) begin
+      o_q = i_d;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // the written value stays at the input while the latches are open
+  a_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en === 1'b1 |=> $stable(i_d));
+
+  // sampled at the rising edges, the bank changes only two edges after an
+  // enabled cycle, and then to the value of that cycle
+  a_hold :
+  assert property (@(posedge i_clk) en_r === 1'b0 |=> $stable(o_q));
+
+  a_load :
+  assert property (@(posedge i_clk) en_r === 1'b1 |=> o_q === $past(i_d));
+`endif
+
+endmodule
