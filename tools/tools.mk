@@ -32,8 +32,9 @@ SIM_GATE_OPTIONS     ?= -nospecify
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
-# Latches are intended only in the register file and its clock gates.
-ELAB_LATCH_MODULES ?= agr_ram agr_clock_gate
+# Latches are intended only in the register file, the latch banks and the
+# clock gates.
+ELAB_LATCH_MODULES ?= agr_ram agr_latch_bank agr_clock_gate
 
 elab:
 	$(PYTHON) tools/elab.py --synth "$(SYNTH)" --top $(TOP) \
