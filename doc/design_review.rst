@@ -462,3 +462,110 @@ load conditions and the follower settings crossing. The one fault found is liste
      - The synchronized core reset masks the valid level of the settings in agr_rxcfg.
      - No test of make test, because the case needs a late resolution of a synchronizer. A testbench of
        agr_rxcfg alone with that resolution, run outside the repository, showed it and passed with the fix.
+
+Review of the area closure
+==========================
+
+The area closure replaces the word-by-word checksum update with a residue of the correction operand, joins
+every term known at the sample into one registered operand, removes the second CRC tree of the FCS unit, moves
+held state into one-row latch banks (agr_latch_bank) and reads the framing of the leaving word from the
+entering word's decode. Before its RTL the note of the change was given, with the requirements and the
+specification, to one reviewer who had no part in it and who did not read the RTL. The reviewer worked the
+cases below through the note with short computations of the 64-bit and ones' complement arithmetic and
+recomputed its budget. The last column names the test or run that covers each finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The note folds the operand from its terms but counts the wraps past 2^64 only at the field add.
+       An ingress subtract with asymmetry −0x100, operand 0x40000 and C = 0x5000000 gives C' = 0x4FBFF00
+       with one wrap and a word delta of 65,275, while the separate folds give 65,276. Every frame with a
+       negative asymmetry would leave with its checksum off by one.
+     - Serious
+     - The fold is taken of the words that enter the field adder, and the wrap count comes from that
+       adder, including the carry that a carry-save level drops at bit 64.
+     - Open until the RTL lands
+   * - 2
+     - The twoStepFlag delta is not a constant. An insert on a Sync whose twoStepFlag is already clear
+       (flagField 0x0008) would leave with a UDP/IPv4 checksum wrong by 0x0200.
+     - Serious
+     - The flag term depends on the old bit, which has entered before the checksum leaves.
+     - Open until the RTL lands
+   * - 3
+     - The trailer's zero. The model's sum is zero only when every term is zero, so a trailer of 0xFFFF
+       with correctionField written by pass and asymmetry 0 must become 0x0000. A residue path that forms a
+       zero delta as 0x0000 writes 0xFFFF instead. Restating the trailer's zero in residue terms would
+       change a rule that the change keeps.
+     - Minor
+     - The delta is an end-around sum that includes the complement of the wrap count, so it is never
+       0x0000, and one compare (trailer 0xFFFF, old correctionField all ones, new zero, no insert) gives
+       the single case in which the model's sum is zero.
+     - Open until the RTL lands
+   * - 4
+     - Latch rows have no reset value, but the register map gives reset values and a core reset clears
+       every setting. SET_RX_LATENCY written as 0x123456 would read 0x123456 after a core reset, and a LOAD
+       before any shadow write would load the old shadow time.
+     - Serious
+     - Banks with a specified reset value either stay flip-flops or are written with the reset value
+       while the reset is held.
+     - Open until the RTL lands
+   * - 5
+     - An APB write's data is not held in the cycle after the access. With back-to-back writes a bank that
+       opens in the next cycle stores the next transfer's PWDATA.
+     - Serious
+     - APB-written banks take their data from a register loaded in the access phase.
+     - Open until the RTL lands
+   * - 6
+     - TSQ_TIME as a latch bank shows the time of the next entry after the pop at the TSQ_TAG read, so one
+       read sequence would return the tag and time of two entries.
+     - Serious
+     - TSQ_TIME stays a flip-flop bank.
+     - Open until the RTL lands
+   * - 7
+     - CAPTURE and the event captures take values of their access or event cycle, which are not held in the
+       cycle after. As latch banks they would store the time of the next cycle, 2.56 ns late, beyond the
+       event capture bound.
+     - Serious
+     - Captures stay flip-flops.
+     - Open until the RTL lands
+   * - 8
+     - The strobe target is an accumulator. As a latch bank its data would be its own output plus the period,
+       a loop while the bank is open.
+     - Serious
+     - The running targets stay flip-flops.
+     - Open until the RTL lands
+   * - 9
+     - A receive reset in the cycle after a mailbox write. If the reset dropped a write whose enable had
+       been registered, the row would keep the previous entry, which the core would then queue again.
+     - Serious
+     - agr_latch_bank drops a write only through its registered enable, so a write whose enable was
+       registered before the reset completes.
+     - Open until the RTL lands
+   * - 10
+     - A late copy of a dropped commit may read the shadow while software writes it, so an assertion that a
+       settings bank is never written while the other side reads it fails in a legal sequence.
+     - Minor
+     - The assertion is conditioned on the commit being in progress. The late copy is already handled as
+       invalid within six receive cycles.
+     - Open until the RTL lands
+   * - 11
+     - The cell budget of the note relies on about 1,045 cells that no lever removes (the queue with its
+       mailboxes, whose storage is already gated, and the followers), which puts the planned total at about
+       60,545.
+     - Serious
+     - Each block's change is measured by synthesis before it is adopted, and the figures are given in
+       section 6.1.
+     - make synth
+   * - 12
+     - The flip-flop margin is used up once the handshake flip-flops of the mailboxes and agr_rxcfg, the
+       captures, TSQ_TIME and a write-data register are counted, about 10,030 in all.
+     - Serious
+     - As for row 11.
+     - make synth
