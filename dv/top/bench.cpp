@@ -293,6 +293,7 @@ void Bench::quiesce(uint64_t extra) {
 // PCS hint
 // ----------------------------------------------------------------------------
 uint32_t Bench::hint_of(const PathState& state, uint64_t cycle, bool lane4) const {
+  if (hint_source) return hint_source(state, cycle, lane4);
   if (random_hints) {
     const uint64_t key = (static_cast<uint64_t>(state.ingress) << 60) ^
                          (static_cast<uint64_t>(state.port) << 56) ^ cycle;

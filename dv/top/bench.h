@@ -327,6 +327,7 @@ class Bench {
   uint64_t phc_cycle() const { return phc_n_; }
   agr_model::Phc& phc() { return phc_; }
   bool random_hints = false;
+  std::function<uint32_t(const PathState&, uint64_t, bool)> hint_source;  // replaces the PCS hint when set
   uint32_t hint_of(const PathState& path, uint64_t cycle, bool lane4) const;
 
   // queue, event and interrupt monitors
