@@ -51,8 +51,13 @@ TOP_PARAM_TESTS  += $(addprefix ports1.,$(TOP_COUNTER_TESTS)) $(addprefix ports8
 # settings commit tests (tests_commit.cpp)
 TOP_COMMIT_TESTS := commit_late_copy
 
+# correctionField, checksum and trailer arithmetic (tests_arith.cpp)
+TOP_ARITH_TESTS := arith_wrap_l2 arith_wrap_udp4 arith_wrap_udp6 arith_ones arith_insert \
+                   arith_random_1 arith_random_2 arith_random_3
+
 TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_COMMIT_TESTS) $(TOP_PARAM_TESTS)
 TOP_TESTS += $(TOP_COUNTER_TESTS)
+TOP_TESTS += $(TOP_ARITH_TESTS)
 
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
