@@ -72,6 +72,23 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
    * - UDP/IPv6 trailer
      - egress_udp6_add, egress_udp6_insert, tsq_udp6_skipped, udp6_trailer_chars, tb_agr_path
      - udp6.DIR.no_trailer, udp6.DIR.odd_trailer
+   * - correctionField wraps near 2^64 on add, subtract and asymmetry, with the asymmetry at -2^27 and
+       2^27 - 1 and hints and latencies at their limits
+     - arith_wrap_l2, arith_wrap_udp4, arith_wrap_udp6
+     - action.DIR.typeT.OP, action.DIR.asym, checksum.DIR.zero_kept, checksum.DIR.sent_ffff,
+       udp6.DIR.odd_trailer
+   * - correctionField from all ones to zero and back, and written with its own value, under IPv6 trailers
+       of 0xFFFF and other values
+     - arith_ones
+     - action.DIR.asym, udp6.DIR.odd_trailer
+   * - Egress insert with hints of 0 and 0xFFFFFFFF and latencies of 0 and 2^24 - 1 across a second
+       rollover
+     - arith_insert
+     - action.egress.typeT.insert
+   * - Random correctionField values from both ends and the middle of the range, with random actions,
+       hints, latencies and asymmetries
+     - arith_random_1 to arith_random_3
+     - layout.DIR.LAYOUT, lane.DIR.0, lane.DIR.4
    * - FCS update
      - bad_fcs, every top-level test (zlib and tshark), tb_agr_fcs
      - (every edited frame)

@@ -537,10 +537,11 @@ void test_wrap(Bench& b, const std::vector<const Frame*>& classes, const Frame* 
           for (int ingress = 0; ingress < 2; ++ingress) {
             int lane = 0;
             for (const uint64_t target : TARGETS) {
-              send_target(b, plan, ingress != 0, port, variant(*base, type, type & 1, 0), type, target, lane);
-              lane ^= 1;
+              const Frame frame = variant(*base, type, type & 1, 0, TRAILERS[(lane + type) % 5]);
+              send_target(b, plan, ingress != 0, port, frame, type, target, lane % 2);
+              lane++;
             }
-            for (const uint64_t value : FIXED) send_fixed(b, ingress != 0, port, variant(*base, type, false, value), lane ^= 1);
+            for (const uint64_t value : FIXED) send_fixed(b, ingress != 0, port, variant(*base, type, false, value), lane++ % 2);
           }
         }
       }
@@ -557,6 +558,7 @@ void test_wrap(Bench& b, const std::vector<const Frame*>& classes, const Frame* 
   Needs needs;
   needs.add_wrap[0] = needs.add_wrap[1] = needs.sub_wrap[0] = needs.sub_wrap[1] = 4;
   needs.asym_wrap = 4;
+  if (classes.front()->name.rfind("udp6_", 0) == 0) needs.trailer_ones = 8;
   add_checks(b, needs, plan);
 }
 
@@ -701,11 +703,14 @@ void test_insert(Bench& b) {
   }
   b.read_counters();
 
-  // every inserted frame carries twoStepFlag clear, compared here on the output bytes
+  // Every inserted frame leaves with twoStepFlag clear. The seconds written show whether the loads
+  // put a rollover into each port's traffic: both seconds of the first load on the ports whose L + H
+  // is below 1 us, and the 48-bit wrap to zero on the ports whose hint is 0xFFFFFFFF.
   b.final_checks.push_back([&b] {
     int inserted = 0, set = 0;
     for (int port = 0; port < NUM_PORTS; ++port) {
       const PathState& state = b.path(false, port);
+      std::map<uint64_t, int> seconds;
       for (const Segment& segment : state.segments) {
         std::vector<Word> shifted;
         for (size_t k = LATENCY; k < segment.out.size(); ++k) shifted.push_back(segment.out[k]);
@@ -714,8 +719,16 @@ void test_insert(Bench& b) {
           if (layout.name.empty() || !frame.terminated || frame.bytes.size() < layout.ptp + 44) continue;
           inserted++;
           if (frame.bytes[layout.ptp + 6] & 0x02) set++;
+          uint64_t value = 0;
+          for (int k = 0; k < 6; ++k) value = (value << 8) | frame.bytes[layout.ptp + 34 + k];
+          seconds[value]++;
         }
       }
+      const bool short_offset = port % 2 == 0;
+      const bool crossed = short_offset ? seconds.count(0x000012345678ull) && seconds.count(0x000012345679ull)
+                                        : seconds.count(0xFFFFFFFFFFFFull) && seconds.count(0);
+      std::printf("%s: port %d wrote %zu distinct seconds\n", b.test_name.c_str(), port, seconds.size());
+      if (!crossed) b.fail("tx" + std::to_string(port) + ": no second rollover inside the inserted frames");
     }
     std::printf("%s: %d egress frames inserted\n", b.test_name.c_str(), inserted);
     if (inserted == 0) b.fail("no inserted egress frame seen");
