@@ -54,6 +54,12 @@ TOP_COMMIT_TESTS := commit_late_copy
 TOP_TESTS += $(TOP_TIME_TESTS) $(TOP_COMMIT_TESTS) $(TOP_PARAM_TESTS)
 TOP_TESTS += $(TOP_COUNTER_TESTS)
 
+# held state across writes, reads and resets (tests_storage.cpp)
+TOP_STORAGE_TESTS := storage_reset_values storage_write_data storage_queue_reads storage_capture \
+                     storage_event_step storage_strobe_min storage_mailbox_reset storage_commit_mailbox
+
+TOP_TESTS += $(TOP_STORAGE_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
