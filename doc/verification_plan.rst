@@ -105,6 +105,33 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
    * - Clock-gated banks
      - tb_agr_bank, and the assertions of agr_bank in every simulation
      - (every simulation)
+   * - Reset value of every register read back to back from the first cycle after a core reset, a write
+       whose edge is followed at once by the reset, and LOAD and commit of the reset shadow
+     - storage_reset_values
+     - reset.core.mid_traffic, reset.core.access_first_cycle
+   * - Settings and PHC shadows written with changing data and random gaps, read back and used
+     - storage_write_data
+     - irq.step_done
+   * - TSQ_TAG and TSQ_TIME back to back, TSQ_TAG reads back to back, and a TSQ_TAG read around a push
+     - storage_queue_reads
+     - irq.tsq_push
+   * - CAPTURE in every cycle across a second rollover and during a slew
+     - storage_capture
+     - (none)
+   * - Event capture taken from three edges before to three edges after the effect edge of a STEP
+     - storage_event_step
+     - irq.event
+   * - Strobe at the shortest period across a second rollover, at the reset, largest and smallest
+       increments
+     - storage_strobe_min
+     - (none)
+   * - Ingress entry at every distance between its frame's start and a receive reset of its port
+     - storage_mailbox_reset
+     - reset.rx.mid_traffic
+   * - Commit of the ingress settings while a mailbox entry of the port is held, and frames captured
+       in the first receive cycles after the copy
+     - storage_commit_mailbox
+     - action.ingress.queue
 
 Cover points
 ============

@@ -315,14 +315,13 @@ void test_storage_reset_values(Bench& b) {
     }
   }
 
-  // traffic in mid-frame when the reset comes
+  // Egress traffic is in mid-frame when the reset comes. Ingress frames end before it, because
+  // the receive domains keep running and frames after the reset count as errored.
   for (int other = 0; other < NUM_PORTS; ++other) {
-    for (size_t k = 0; k < 12; ++k) {
-      send_frame(b, false, other, frames[(k + other) % frames.size()]);
-      send_frame(b, true, other, frames[(k + 2 * other) % frames.size()]);
-    }
+    for (size_t k = 0; k < 12; ++k) send_frame(b, false, other, frames[(k + other) % frames.size()]);
+    for (size_t k = 0; k < 2; ++k) send_frame(b, true, other, frames[(k + 2 * other) % frames.size()]);
   }
-  b.run_core(37);
+  b.run_core(61);
 
   // the reset follows the write's edge E at once
   const uint64_t begin = b.now();
