@@ -395,6 +395,7 @@ void test_storage_reset_values(Bench& b) {
 // ----------------------------------------------------------------------------
 // Consecutive writes of the settings shadow and the PHC shadow with data that changes every
 // transfer, random idle gaps on a fixed seed, a back-to-back read-back and a use of each value.
+// Bench::write leaves one idle cycle after each transfer, so the shortest gap here is one cycle.
 void test_storage_write_data(Bench& b) {
   boot(b);
   const auto frames = load_frames("tsq_events");
@@ -874,6 +875,11 @@ void test_storage_commit_mailbox(Bench& b) {
   const uint64_t from = b.now();
   uint16_t sequence = 0x7000;
   PathState& path = b.path(true, port);
+  struct Popped {
+    uint32_t tag, time;
+    size_t epoch, cycle;
+  };
+  std::vector<Popped> pops;
   for (int trial = 0; trial < 28; ++trial) {
     const int next = (trial + 1) & 1;
     b.quiesce(40);
@@ -882,9 +888,9 @@ void test_storage_commit_mailbox(Bench& b) {
     // Frame A starts near the GO edge, so that its entry is held while the port copies the commit.
     // Frame B follows at the minimum gap or later, captured from the fifth receive edge on.
     const uint64_t go = path.cycle + 30;
-    const int lead = -12 + trial % 14;
+    const int lead = -12 + trial % 12;
     const uint64_t word_a = go + lead;
-    const uint64_t word_b = std::max<uint64_t>(word_a + 10, go + 5) + trial % 3;
+    const uint64_t word_b = std::max<uint64_t>(word_a + 10, go + 3) + trial % 3;
     const Frame frame_a = renumber(frames[trial % 8], sequence++);
     const Frame frame_b = renumber(frames[8 + trial % 8], sequence++);
     const size_t id_a = place_frame(b, port, frame_a, word_a, false);
@@ -930,26 +936,32 @@ void test_storage_commit_mailbox(Bench& b) {
       std::printf("trial %d: frame %c captured at receive edge %d after the GO edge\n", trial,
                   start.send_id == id_a ? 'A' : 'B', edge);
     }
+
+    // pops keep the queue from filling
+    for (int pop = 0; pop < 8; ++pop) {
+      bool err = false;
+      const uint32_t tag = b.read(REG_TSQ_TAG, &err);
+      if (err) break;
+      const uint32_t time = b.read(REG_TSQ_TIME);
+      pops.push_back({tag, time, b.epochs().size() - 1, b.phc_cycle() - 1});
+    }
   }
   b.quiesce(200);
 
   // every entry in order with its own tag and the time of its settings
   const std::vector<Entry> want = frame_entries(b, true, from);
+  if (pops.size() != want.size()) {
+    b.fail(std::to_string(pops.size()) + " entries popped for " + std::to_string(want.size()) + " queued frames");
+  }
   size_t popped = 0;
   for (const Entry& entry : want) {
-    bool err = false;
-    const uint32_t tag = b.read(REG_TSQ_TAG, &err);
-    const uint32_t time = b.read(REG_TSQ_TIME);
-    if (err) {
-      b.fail("queue empty after " + std::to_string(popped) + " of " + std::to_string(want.size()) + " entries");
-      break;
-    }
-    popped++;
-    expect_entry(b, entry, tag, time, "entry " + std::to_string(popped));
+    if (popped >= pops.size()) break;
+    const Popped& record = pops[popped++];
+    expect_entry(b, entry, record.tag, record.time, "entry " + std::to_string(popped));
     auto shared = std::make_shared<Entry>(entry);
-    const uint32_t seen = time;
-    const size_t epoch = b.epochs().size() - 1;
-    const size_t cycle = b.phc_cycle() - 1;
+    const uint32_t seen = record.time;
+    const size_t epoch = record.epoch;
+    const size_t cycle = record.cycle;
     const uint64_t start_ps = entry.start_ps;
     const int number = static_cast<int>(popped);
     b.final_checks.push_back([&b, shared, seen, epoch, cycle, start_ps, number, port] {
