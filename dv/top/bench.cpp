@@ -675,7 +675,13 @@ void Bench::apb_complete(uint32_t rdata, bool err) {
   // a run goes on with the next setup phase in the cycle after this access phase
   if (apb_run_out_) {
     apb_run_out_->push_back(ApbRead{apb_addr_, rdata, err, now_fs_});
-    if (!apb_run_.empty()) {
+    if (!apb_write_run_.empty()) {
+      apb_addr_ = apb_write_run_.front().first;
+      apb_wdata_ = apb_write_run_.front().second;
+      apb_write_run_.pop_front();
+      apb_done_ = false;
+      apb_state_ = Apb::REQUEST;
+    } else if (!apb_run_.empty()) {
       apb_addr_ = apb_run_.front();
       apb_run_.pop_front();
       apb_done_ = false;
@@ -702,6 +708,16 @@ std::vector<ApbRead> Bench::read_run(const std::vector<uint32_t>& addresses) {
   apb_run_.assign(addresses.begin() + 1, addresses.end());
   apb_run_out_ = &results;
   read(addresses.front());
+  apb_run_out_ = nullptr;
+  return results;
+}
+
+std::vector<ApbRead> Bench::write_run(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+  std::vector<ApbRead> results;
+  if (writes.empty()) return results;
+  apb_write_run_.assign(writes.begin() + 1, writes.end());
+  apb_run_out_ = &results;
+  write(writes.front().first, writes.front().second);
   apb_run_out_ = nullptr;
   return results;
 }

@@ -300,6 +300,7 @@ class Bench {
   int rx_reset_left(int port) const { return rx_reset_left_[port]; }
   void read_counters();                  // reads every counter, checked after the run
   std::vector<ApbRead> read_run(const std::vector<uint32_t>& addresses);  // no idle cycle between reads
+  std::vector<ApbRead> write_run(const std::vector<std::pair<uint32_t, uint32_t>>& writes);  // nor between writes
   void mark_fuzzy(uint64_t from, uint64_t to);
 
   // follower time
@@ -410,6 +411,7 @@ class Bench {
   uint32_t apb_rdata_ = 0;
   bool apb_err_ = false;
   std::deque<uint32_t> apb_run_;            // reads still to come in a back-to-back run
+  std::deque<std::pair<uint32_t, uint32_t>> apb_write_run_;  // writes still to come in such a run
   std::vector<ApbRead>* apb_run_out_ = nullptr;
 
   // register-side expectations

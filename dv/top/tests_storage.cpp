@@ -394,8 +394,8 @@ void test_storage_reset_values(Bench& b) {
 // Write data
 // ----------------------------------------------------------------------------
 // Consecutive writes of the settings shadow and the PHC shadow with data that changes every
-// transfer, random idle gaps on a fixed seed, a back-to-back read-back and a use of each value.
-// Bench::write leaves one idle cycle after each transfer, so the shortest gap here is one cycle.
+// transfer, runs with no idle cycle between transfers and random idle gaps on a fixed seed, a
+// back-to-back read-back and a use of each value.
 void test_storage_write_data(Bench& b) {
   boot(b);
   const auto frames = load_frames("tsq_events");
@@ -418,9 +418,15 @@ void test_storage_write_data(Bench& b) {
         {REG_SET_TX_ACTIONS, pack_actions(tx.actions)},
         {REG_SET_RX_ACTIONS, pack_actions(rx.actions)},
     };
-    for (const auto& write : writes) {
-      b.expect_write(write.first, write.second, true, "settings shadow");
-      if (round % 3 == 2) b.run_core(static_cast<uint64_t>(gap(b.rng)));
+    if (round % 3 == 0) {
+      for (const ApbRead& done : b.write_run(writes)) {
+        if (done.err) b.fail("round " + std::to_string(round) + ": back-to-back write of " + hex(done.addr) + " refused");
+      }
+    } else {
+      for (const auto& write : writes) {
+        b.expect_write(write.first, write.second, true, "settings shadow");
+        if (round % 3 == 2) b.run_core(static_cast<uint64_t>(gap(b.rng)));
+      }
     }
     std::vector<uint32_t> addresses;
     for (const auto& write : writes) addresses.push_back(write.first);
@@ -438,10 +444,18 @@ void test_storage_write_data(Bench& b) {
     // time of day from the PHC shadow, used by the egress insertions
     const uint64_t seconds = (static_cast<uint64_t>(b.rng() & 0xFFFF) << 32) | b.rng();
     const uint32_t nanoseconds = b.rng() % NSEC_PER_SEC;
-    b.expect_write(REG_PHC_SEC_HI, static_cast<uint32_t>(seconds >> 32), true, "PHC_SEC_HI");
-    b.expect_write(REG_PHC_SEC_LO, static_cast<uint32_t>(seconds), true, "PHC_SEC_LO");
-    if (round % 2) b.run_core(static_cast<uint64_t>(gap(b.rng)));
-    b.expect_write(REG_PHC_NSEC, nanoseconds, true, "PHC_NSEC");
+    if (round % 2) {
+      b.expect_write(REG_PHC_SEC_HI, static_cast<uint32_t>(seconds >> 32), true, "PHC_SEC_HI");
+      b.expect_write(REG_PHC_SEC_LO, static_cast<uint32_t>(seconds), true, "PHC_SEC_LO");
+      b.run_core(static_cast<uint64_t>(gap(b.rng)));
+      b.expect_write(REG_PHC_NSEC, nanoseconds, true, "PHC_NSEC");
+    } else {
+      for (const ApbRead& done : b.write_run({{REG_PHC_SEC_HI, static_cast<uint32_t>(seconds >> 32)},
+                                              {REG_PHC_SEC_LO, static_cast<uint32_t>(seconds)},
+                                              {REG_PHC_NSEC, nanoseconds}})) {
+        if (done.err) b.fail("round " + std::to_string(round) + ": back-to-back write of " + hex(done.addr) + " refused");
+      }
+    }
     b.read_run({REG_PHC_SEC_HI, REG_PHC_SEC_LO, REG_PHC_NSEC});
     b.expect_write(REG_PHC_CMD, round % 3 == 1 ? PHC_STEP : PHC_LOAD, true, "LOAD or STEP");
     wait_idle_phc(b);
