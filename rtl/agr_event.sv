@@ -172,38 +172,51 @@ module agr_event
   // ==========================================================================
   // Settings
   // ==========================================================================
+  // The settings banks hold the inverted value, so the inverted outputs of
+  // their flip-flops give the true value with no inverter.
+  logic [PPS_WIDTH_W-1:0] pps_width_n;
+  nsec_t strobe_period_n;
+  logic [2*EVENT_INPUTS-1:0] event_ctrl_n;
+
   agr_bank #(
-      .WIDTH(PPS_WIDTH_W),
-      .RESET(1'b1)
+      .WIDTH      (PPS_WIDTH_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_pps_width_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_pps_width),
-      .i_d    (i_reg.wdata[PPS_WIDTH_W-1:0]),
-      .o_q    (pps_width_r)
+      .i_d    (~i_reg.wdata[PPS_WIDTH_W-1:0]),
+      .o_q    (pps_width_n)
   );
 
   agr_bank #(
-      .WIDTH(NSEC_W),
-      .RESET(1'b1)
+      .WIDTH      (NSEC_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_period_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_strobe_period),
-      .i_d    (nsec_written),
-      .o_q    (strobe_period_r)
+      .i_d    (~nsec_written),
+      .o_q    (strobe_period_n)
   );
 
   agr_bank #(
-      .WIDTH(2 * EVENT_INPUTS),
-      .RESET(1'b1)
+      .WIDTH      (2 * EVENT_INPUTS),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_event_ctrl_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_event_ctrl),
-      .i_d    (i_reg.wdata[2*EVENT_INPUTS-1:0]),
-      .o_q    ({event_falling_r, event_enable_r})
+      .i_d    (~i_reg.wdata[2*EVENT_INPUTS-1:0]),
+      .o_q    (event_ctrl_n)
   );
+
+  assign pps_width_r = ~pps_width_n;
+  assign strobe_period_r = ~strobe_period_n;
+  assign {event_falling_r, event_enable_r} = ~event_ctrl_n;
 
   // ==========================================================================
   // Edge lead
@@ -501,6 +514,9 @@ module agr_event
 
   // The capture time and epoch are read only under a valid pulse, so they
   // need no reset.
+  // held inverted, as the settings are
+  logic [$bits(tsq_time_t)+$bits(epoch_t)-1:0] capture_n;
+
   agr_bank #(
       .WIDTH($bits(tsq_time_t) + $bits(epoch_t)),
       .RESET(1'b0)
@@ -508,9 +524,11 @@ module agr_event
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (event_hit != '0),
-      .i_d    ({capture_time_nxt, i_epoch}),
-      .o_q    ({capture_time_r, capture_epoch_r})
+      .i_d    (~{capture_time_nxt, i_epoch}),
+      .o_q    (capture_n)
   );
+
+  assign {capture_time_r, capture_epoch_r} = ~capture_n;
 
   // ==========================================================================
   // Outputs

@@ -254,17 +254,23 @@ module agr_phc
       .o_q    (incr_r)
   );
 
+  // Banks read only as the true value hold it inverted, so the inverted
+  // outputs of their flip-flops give it with no inverter.
+  frac_t incr_stage_n;
+
   agr_bank #(
       .WIDTH      (FRAC_W),
       .RESET      (1'b1),
-      .RESET_VALUE(INCR_NOMINAL.frac)
+      .RESET_VALUE(~INCR_NOMINAL.frac)
   ) u_incr_stage_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_incr_frac),
-      .i_d    (i_reg.wdata),
-      .o_q    (incr_stage_r)
+      .i_d    (~i_reg.wdata),
+      .o_q    (incr_stage_n)
   );
+
+  assign incr_stage_r = ~incr_stage_n;
 
   // Shadow words take the time of day at a capture and the data at a write,
   // which come from different words and never meet.
@@ -312,6 +318,8 @@ module agr_phc
   // The captured counter has no reset of its own. It loads the counter
   // through reset, and the counter is clear from the first reset edge, so
   // the core reset of at least three cycles clears both.
+  corr_t shadow_res_n;
+
   agr_bank #(
       .WIDTH(CORR_W),
       .RESET(1'b0)
@@ -319,9 +327,11 @@ module agr_phc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (do_capture | ~i_rst_n),
-      .i_d    (res_r[RES_W-1:RES_HIDDEN_W]),
-      .o_q    (shadow_res_r)
+      .i_d    (~res_r[RES_W-1:RES_HIDDEN_W]),
+      .o_q    (shadow_res_n)
   );
+
+  assign shadow_res_r = ~shadow_res_n;
 
   // ==========================================================================
   // Load and step scheduling
@@ -396,16 +406,21 @@ module agr_phc
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
 
+  logic [SLEW_TOTAL_W-1:0] slew_total_n;
+
   agr_bank #(
-      .WIDTH(SLEW_TOTAL_W),
-      .RESET(1'b1)
+      .WIDTH      (SLEW_TOTAL_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_slew_total_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_slew_total),
-      .i_d    (i_reg.wdata),
-      .o_q    (slew_total_r)
+      .i_d    (~i_reg.wdata),
+      .o_q    (slew_total_n)
   );
+
+  assign slew_total_r = ~slew_total_n;
 
   agr_bank #(
       .WIDTH(SLEW_RATE_W),
@@ -730,6 +745,8 @@ module agr_phc
   assign snap_ack_nxt = snap_busy ? snap_ack_r & i_snap_req : snap_grant;
 
   // read only under an acknowledge, so it needs no reset
+  corr_t snap_n;
+
   agr_bank #(
       .WIDTH(CORR_W),
       .RESET(1'b0)
@@ -737,9 +754,11 @@ module agr_phc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (snap_take),
-      .i_d    (o_res),
-      .o_q    (snap_r)
+      .i_d    (~o_res),
+      .o_q    (snap_n)
   );
+
+  assign snap_r = ~snap_n;
 
   // ==========================================================================
   // State

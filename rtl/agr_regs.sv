@@ -364,7 +364,17 @@ module agr_regs
   // ==========================================================================
   // Settings shadow and configuration
   // ==========================================================================
-  // one bank per register, loaded by its write and cleared by the core reset
+  // One bank per register, loaded by its write and cleared by the core reset.
+  // The banks whose readers all take the true value hold it inverted, so the
+  // inverted flip-flop outputs give it with no inverter. The egress parts
+  // keep the true value, because the egress banks load its inverse.
+  logic [    LAT_W-1:0] set_rx_latency_n;
+  logic [   ASYM_W-1:0] set_asym_n;
+  logic [ACTIONS_W-1:0] set_rx_actions_n;
+  logic [    IRQ_W-1:0] irq_enable_n;
+  logic [2*SHIFT_W-1:0] tf_gain_n;
+  logic [   LOCK_W-1:0] tf_lock_bound_n;
+  logic [   LOCK_W-1:0] tf_lock_count_n;
 
   agr_bank #(
       .WIDTH(PORT_W),
@@ -389,25 +399,27 @@ module agr_regs
   );
 
   agr_bank #(
-      .WIDTH(LAT_W),
-      .RESET(1'b1)
+      .WIDTH      (LAT_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_set_rx_latency (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_rx_latency),
-      .i_d    (i_pwdata[LAT_W-1:0]),
-      .o_q    (set_rx_latency_r)
+      .i_d    (~i_pwdata[LAT_W-1:0]),
+      .o_q    (set_rx_latency_n)
   );
 
   agr_bank #(
-      .WIDTH(ASYM_W),
-      .RESET(1'b1)
+      .WIDTH      (ASYM_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_set_asym (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_asymmetry),
-      .i_d    (i_pwdata[ASYM_W-1:0]),
-      .o_q    (set_asym_r)
+      .i_d    (~i_pwdata[ASYM_W-1:0]),
+      .o_q    (set_asym_n)
   );
 
   agr_bank #(
@@ -422,63 +434,73 @@ module agr_regs
   );
 
   agr_bank #(
-      .WIDTH(ACTIONS_W),
-      .RESET(1'b1)
+      .WIDTH      (ACTIONS_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_set_rx_actions (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_rx_actions),
-      .i_d    (i_pwdata[ACTIONS_W-1:0]),
-      .o_q    (set_rx_actions_r)
+      .i_d    (~i_pwdata[ACTIONS_W-1:0]),
+      .o_q    (set_rx_actions_n)
   );
 
   agr_bank #(
-      .WIDTH(IRQ_W),
-      .RESET(1'b1)
+      .WIDTH      (IRQ_W),
+      .RESET      (1'b1),
+      .RESET_VALUE('1)
   ) u_irq_enable (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_irq_enable),
-      .i_d    (i_pwdata[IRQ_W-1:0]),
-      .o_q    (irq_enable_r)
+      .i_d    (~i_pwdata[IRQ_W-1:0]),
+      .o_q    (irq_enable_n)
   );
 
   // follower settings
   agr_bank #(
-      .WIDTH(2 * SHIFT_W),
-      .RESET(1'b1),
-      .RESET_VALUE({TF_CFG_RESET.kp_shift, TF_CFG_RESET.ki_shift})
+      .WIDTH      (2 * SHIFT_W),
+      .RESET      (1'b1),
+      .RESET_VALUE(~{TF_CFG_RESET.kp_shift, TF_CFG_RESET.ki_shift})
   ) u_tf_gain (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_tf_gain),
-      .i_d    ({i_pwdata[KP_LSB+:SHIFT_W], i_pwdata[KI_LSB+:SHIFT_W]}),
-      .o_q    ({tf_cfg_r.kp_shift, tf_cfg_r.ki_shift})
+      .i_d    (~{i_pwdata[KP_LSB+:SHIFT_W], i_pwdata[KI_LSB+:SHIFT_W]}),
+      .o_q    (tf_gain_n)
   );
 
   agr_bank #(
-      .WIDTH(LOCK_W),
-      .RESET(1'b1),
-      .RESET_VALUE(TF_CFG_RESET.lock_bound)
+      .WIDTH      (LOCK_W),
+      .RESET      (1'b1),
+      .RESET_VALUE(~TF_CFG_RESET.lock_bound)
   ) u_tf_lock_bound (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_tf_lock_bound),
-      .i_d    (i_pwdata[LOCK_W-1:0]),
-      .o_q    (tf_cfg_r.lock_bound)
+      .i_d    (~i_pwdata[LOCK_W-1:0]),
+      .o_q    (tf_lock_bound_n)
   );
 
   agr_bank #(
-      .WIDTH(LOCK_W),
-      .RESET(1'b1),
-      .RESET_VALUE(TF_CFG_RESET.lock_count)
+      .WIDTH      (LOCK_W),
+      .RESET      (1'b1),
+      .RESET_VALUE(~TF_CFG_RESET.lock_count)
   ) u_tf_lock_count (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_tf_lock_count),
-      .i_d    (i_pwdata[LOCK_W-1:0]),
-      .o_q    (tf_cfg_r.lock_count)
+      .i_d    (~i_pwdata[LOCK_W-1:0]),
+      .o_q    (tf_lock_count_n)
   );
+
+  assign set_rx_latency_r = ~set_rx_latency_n;
+  assign set_asym_r = ~set_asym_n;
+  assign set_rx_actions_r = ~set_rx_actions_n;
+  assign irq_enable_r = ~irq_enable_n;
+  assign {tf_cfg_r.kp_shift, tf_cfg_r.ki_shift} = ~tf_gain_n;
+  assign tf_cfg_r.lock_bound = ~tf_lock_bound_n;
+  assign tf_cfg_r.lock_count = ~tf_lock_count_n;
 
   assign o_tf_cfg = tf_cfg_r;
 
