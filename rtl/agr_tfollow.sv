@@ -200,7 +200,7 @@ module agr_tfollow
       err_nxt = err_full[COARSE_W-1] ? {1'b1, {(ERR_W - ERR_LSB - 1) {1'b0}}}
           : {1'b0, {(ERR_W - ERR_LSB - 1) {1'b1}}};
     end
-    if (!loop_run) begin
+    if (!loop_run || !state_nxt[STATE_LOOP_BIT]) begin
       err_nxt  = '0;
       slip_nxt = 1'b0;
     end
@@ -253,10 +253,11 @@ module agr_tfollow
   assign err_integ = err_r[ERR_W-1:int'(KI_SHIFT_MIN)-1];
   assign integ_wide = err_integ >>> ki_offset;
 
-  // the error is at most 2^19, so a shift by 3 or more fits the increment
-  assign prop_term = loop_run ? prop_wide[INCR_W:1] : '0;
-  assign incr = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term)
-      + INCR_W'(loop_run & prop_wide[0]);
+  // The error is at most 2^19, so a shift by 3 or more fits the increment.
+  // The error register is cleared outside the loop states and on the way
+  // out of them, so the terms need no gate of their own.
+  assign prop_term = prop_wide[INCR_W:1];
+  assign incr = INCR_NOMINAL_UNITS + INCR_W'(integ_r) + INCR_W'(prop_term) + INCR_W'(prop_wide[0]);
 
   assign integ_term = integ_wide[INTEG_TERM_W:1];
   assign integ_sum = (INTEG_TERM_W + 2)'(integ_r) + (INTEG_TERM_W + 2)'(integ_term)
@@ -392,7 +393,7 @@ module agr_tfollow
   // The increment lies between 1.5 and 3.6 ns, so the terms are summed at
   // once, signed, and bit 18 of the sum is the carry into the high part.
   assign low_sum = LOW_W'(time_r[LOW_W-1:0]) + (LOW_W + 1)'(INCR_NOMINAL_UNITS)
-      + (LOW_W + 1)'(integ_r) + (LOW_W + 1)'(prop_term) + (LOW_W + 1)'(loop_run & prop_wide[0]);
+      + (LOW_W + 1)'(integ_r) + (LOW_W + 1)'(prop_term) + (LOW_W + 1)'(prop_wide[0]);
   assign low_carry = low_sum[LOW_W];
   assign high = PAD_W'(time_r[CORR_W-1:LOW_W]);
 

@@ -17,8 +17,10 @@ module agr_tfwatch (
   localparam int SYNC_STAGES = 2;
   localparam int TIMER_W = 11;
 
-  // 4 us of core cycles without a heartbeat change
-  localparam logic [TIMER_W-1:0] HOLD_CYCLES = 11'd1563;
+  // The timer is an LFSR (x^11 + x^9 + 1) in place of a counter. Its seed
+  // reaches all ones after 1,562 steps, in the last cycle of the 4 us
+  // without a heartbeat change.
+  localparam logic [TIMER_W-1:0] TIMER_SEED = 11'h381;
 
   // ==========================================================================
   // Crossings from the receive domain
@@ -75,14 +77,14 @@ module agr_tfwatch (
 
   assign toggle   = heartbeat_sync ^ heartbeat_prev_r;
   assign ack_rise = i_snap_ack & ~ack_prev_r;
-  assign timeout  = (timer_r == HOLD_CYCLES - 1'b1) & ~toggle & ~ack_rise;
+  assign timeout  = (&timer_r) & ~toggle & ~ack_rise;
 
+  // The timer runs on past the timeout. It comes back to all ones only while
+  // the hold is high, and the hold falls only on a restart.
   always_comb begin
-    timer_nxt = timer_r;
+    timer_nxt = {timer_r[TIMER_W-2:0], timer_r[TIMER_W-1] ^ timer_r[TIMER_W-3]};
     if (toggle || ack_rise) begin
-      timer_nxt = '0;
-    end else if (timer_r != HOLD_CYCLES) begin
-      timer_nxt = timer_r + 1'b1;
+      timer_nxt = TIMER_SEED;
     end
   end
 
@@ -104,7 +106,7 @@ module agr_tfwatch (
     if (!i_rst_n) begin
       heartbeat_prev_r <= 1'b0;
       ack_prev_r       <= 1'b0;
-      timer_r          <= '0;
+      timer_r          <= TIMER_SEED;
       hold_r           <= 1'b0;
       seen_low_r       <= 1'b0;
       locked_r         <= 1'b0;
@@ -138,9 +140,9 @@ module agr_tfwatch (
   a_hold_kept :
   assert property (hold_r && !ack_rise |=> hold_r);
   a_hold_rise :
-  assert property (!hold_r && hold_nxt |-> timer_r == HOLD_CYCLES - 1'b1);
-  a_timer_range :
-  assert property (timer_r <= HOLD_CYCLES);
+  assert property (!hold_r && hold_nxt |-> &timer_r);
+  a_timer_live :
+  assert property (timer_r != '0);
   a_lost_on_fall :
   assert property (o_locked && !locked_nxt |=> o_lock_lost);
   a_lost_only_on_fall :
