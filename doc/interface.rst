@@ -445,10 +445,12 @@ UDP/IPv6 trailer
 ----------------
 
 A UDP/IPv6 candidate has a trailer when its UDP length is at least messageLength + 10. The trailer is the last
-two bytes of the UDP payload. The engine writes trailer' = trailer + Σm − Σm' in ones' complement arithmetic
-over the edited words, byte-swapped when the trailer starts at an odd offset from the UDP header. A candidate
-without a trailer, or with a trailer byte beyond line offset 2047, passes unedited, its timestamp is queued if
-QUEUE is set, and it is counted as skipped.
+two bytes of the UDP payload. The engine writes trailer' = ~(~trailer + Σ~m + Σm'), summed with end-around
+carry over the edited words and byte-swapped when the trailer starts at an odd offset from the UDP header. The
+sum is zero only when every term is zero. A zero result is therefore written as 0x0000, except that a trailer
+of 0xFFFF stays 0xFFFF when every old word was 0xFFFF and every new word is zero (correctionField all ones
+before and zero after, with no insert). A candidate without a trailer, or with a trailer byte beyond line
+offset 2047, passes unedited, its timestamp is queued if QUEUE is set, and it is counted as skipped.
 
 FCS
 ---
@@ -649,8 +651,8 @@ coarse time in 2^-16 ns.
 
 The age check refuses a snapshot that is older than 256 ns by the time it is used, and the wait near bit 29
 keeps the phase set from crossing a wrap of the low 30 bits. The wait lasts at most about 200 cycles. A slip
-is a phase error that saturates (an error magnitude of 8 ns or more, section 9.5.3) and always returns the follower to WAIT,
-so it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested
+is a phase error that saturates (an error of 8 ns or more, or below −8 ns, section 9.5.3) and always returns
+the follower to WAIT, so it is corrected with a new snapshot. A hold seen at the end of SETTLE belongs to a snapshot requested
 before the hold rose, so that snapshot is discarded too.
 
 Loop
