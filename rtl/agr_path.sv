@@ -45,9 +45,10 @@ module agr_path
   // entered after reset reaches it, so no word of the reset reaches R5, R6 or
   // the trackers and edits behind them.
   //
-  // R2, R4 and R5 hold the complement of their word. The library's flip-flop has
-  // an inverting output only, so the chain then needs no inverter between
-  // stages, and R2, R4 and R5 are read from that output directly.
+  // R2, R4, R5 and R6 hold the complement of their word. The library's
+  // flip-flop has an inverting output only, so the chain then needs no
+  // inverter between stages, and these stages (o_word among them) are read
+  // from that output directly.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       filled_r <= '0;
@@ -66,10 +67,10 @@ module agr_path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_r[DEPTH-1] <= ~GMII_IDLE;
-      line_r[DEPTH]   <= GMII_IDLE;
+      line_r[DEPTH]   <= ~GMII_IDLE;
     end else begin
       line_r[DEPTH-1] <= ~(filled_r[DEPTH-2] ? line[DEPTH-2] : GMII_IDLE);
-      line_r[DEPTH]   <= last_nxt;
+      line_r[DEPTH]   <= ~last_nxt;
     end
   end
 
@@ -78,6 +79,7 @@ module agr_path
     line[2] = ~line_r[2];
     line[4] = ~line_r[4];
     line[5] = ~line_r[5];
+    line[6] = ~line_r[6];
   end
 
   assign o_word = line[DEPTH];
@@ -99,9 +101,9 @@ module agr_path
   logic        in_data;
   widx_t       in_widx;
   logic  [7:0] in_ctrl_lanes;
+  logic        in_term;
   // the frame length is read from the control lanes
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        in_term;
   logic  [2:0] in_term_lane;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -131,10 +133,15 @@ module agr_path
   logic [7:0] out_ctrl_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  agr_gmii u_out_gmii (
+  // R5 repeats the entering stream five cycles later, idles after reset
+  // included, so its terminate is carried from the first tracker
+  agr_gmii #(
+      .TERM_DELAY(DEPTH - 1)
+  ) u_out_gmii (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_word      (line[5]),
+      .i_term      (in_term),
       .o_sof       (out_sof),
       .o_sof_lane4 (out_sof_lane4),
       .o_lane4     (out_lane4),
