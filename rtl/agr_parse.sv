@@ -178,7 +178,6 @@ module agr_parse
   logic                        trailer_fits;
   logic   [         15:0]      udp_msg_length;
   logic   [    SUM_W-1:0]      udp_room;
-  logic   [    SUM_W-1:0]      trailer_room;
   logic                        udp_short;
   logic                        trailer_room_ok;
   logic   [    LANES-1:0]      ctrl_mask;
@@ -308,14 +307,12 @@ module agr_parse
   // both trailer bytes inside the saturating position range
   assign trailer_fits = (trailer_off[SUM_W-1:LOFF_W] == '0) && !(&trailer_off[LOFF_W-1:0]);
 
-  // The UDP length checks compare messageLength with the kept length less a
-  // constant, which is ready from the registers, so only one compare follows
-  // the lane select. In the UDP states no tag is in view, and the lanes are
+  // Both UDP length checks share one difference of the kept length and
+  // messageLength. In the UDP states no tag is in view, and the lanes are
   // read without the tag shift.
-  assign udp_room = SUM_W'(udp_length) - UDP_HEADER_BYTES;
-  assign trailer_room = SUM_W'(udp_length) - TRAILER_SPAN;
-  assign udp_short = udp_room[SUM_W-1] || (udp_room[15:0] < udp_msg_length);
-  assign trailer_room_ok = !trailer_room[SUM_W-1] && (trailer_room[15:0] >= udp_msg_length);
+  assign udp_room = SUM_W'(udp_length) - SUM_W'(udp_msg_length);
+  assign udp_short = udp_room[SUM_W-1] || (udp_room[SUM_W-2:0] < (SUM_W-1)'(UDP_HEADER_BYTES));
+  assign trailer_room_ok = !udp_room[SUM_W-1] && (udp_room[SUM_W-2:0] >= (SUM_W-1)'(TRAILER_SPAN));
 
   // Only bytes up to ptp_off+3 decide the class, so in the deciding word the
   // lanes after it may hold the terminate or an error.
