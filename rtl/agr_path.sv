@@ -134,7 +134,7 @@ module agr_path
   /* verilator lint_on UNUSEDSIGNAL */
 
   // R5 repeats the entering stream five cycles later, idles after reset
-  // included, so its terminate is carried from the first tracker
+  // included, so its terminate is carried from the entering tracker.
   agr_gmii #(
       .TERM_DELAY(DEPTH - 1)
   ) u_out_gmii (
@@ -363,6 +363,12 @@ module agr_path
   end
 
   assign added_ctrl = o_word.ctrl & ~last_r5.ctrl;
+
+  // the leaving tracker repeats the entering one
+  a_out_repeats_in :
+  assert property (last_filled |-> {out_sof, out_data, out_widx, out_term} == $past(
+      {in_sof, in_data, in_widx, in_term}, DEPTH - 1
+  ));
 
   // fixed latency, R6 being the edited R5 of the cycle before
   a_fixed_latency :
