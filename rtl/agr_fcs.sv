@@ -208,29 +208,35 @@ module agr_fcs
   // ==========================================================================
   // Edit pattern
   // ==========================================================================
-  // Outside the FCS word every lane enters with its old byte, and R6 brings
-  // the new bytes a cycle later. Unedited lanes cancel, so no mask is needed.
-  // The FCS word takes its new bytes here from the editor's early copy, which
-  // leaves out the late byte-63 decision to keep the entering word off the
-  // fold. Only register bytes share a word with the FCS, long after byte 63.
+  // Lanes 4 to 7 enter with their old bytes and R6 brings their new bytes a
+  // cycle later, so unedited lanes cancel. Lanes 0 to 3 take their new bytes
+  // here from the editor's early copy, so R6 adds nothing to them but the late
+  // bits, which cancel as lanes 4 to 7 do. These are the lanes of a direct L2
+  // sum (2 and 3) and the twoStepFlag bit of lane 0, which the late byte-63
+  // decision may clear. The FCS word takes every new byte from the early copy.
+  localparam logic [CRC_W-1:0] LATE_BITS = {16'hFFFF, 16'(1 << TWO_STEP_BIT)};
+
   logic [DATA_W-1:0] fold_bits;
   logic [DATA_W-1:0] fold_word;
+  logic [DATA_W-1:0] early_bits;
   logic [DATA_W-1:0] pattern;
   crc_t              late_low;
   crc_t              late_high;
 
-  assign fold_bits = lane_bits(i_fold_lanes);
-  assign fold_word = (i_old.data & ~fold_bits) | (i_fold_data & fold_bits);
-  assign pattern   = fold ? i_old.data ^ fold_word : i_old.data;
-  assign late_low  = i_last.data[CRC_W-1:0];
-  assign late_high = i_last.data[DATA_W-1:CRC_W];
+  assign fold_bits  = lane_bits(i_fold_lanes);
+  assign fold_word  = (i_old.data & ~fold_bits) | (i_fold_data & fold_bits);
+  assign early_bits = fold ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS};
+  assign pattern    = i_old.data ^ (fold_word & early_bits);
+  assign late_low   = i_last.data[CRC_W-1:0] & LATE_BITS;
+  assign late_high  = i_last.data[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // Accumulator
   // ==========================================================================
   // The register holds the state through the last word one four-byte advance
-  // short, without the new bytes of that word. It counts as zero in the
-  // cycle after a start word.
+  // short, without the new bytes that R6 brings. It counts as zero in the
+  // cycle after a start word. The late bits are advanced once more through the
+  // four-byte table, whose other inputs are tied off.
   crc_t crc_r;
   crc_t crc_nxt;
   crc_t state;
@@ -355,8 +361,17 @@ module agr_fcs
       flip_bits | (i_edit.data ^ i_old.data)
   )) == '0);
 
-  // the early copy matches the edit word in the FCS word
+  // the early copy matches the edit word in the FCS word, and elsewhere on
+  // lanes 0 to 3 outside the late bits
   assert property (fold |-> fold_word == i_edit.data);
+  assert property (((i_edit.data ^ fold_word) & early_bits) == '0);
+
+  // no byte joins behind this unit on lanes 0 to 3 outside the late bits
+  assert property ($past(
+      i_rst_n
+  ) |-> ((i_last.data ^ $past(
+      o_word.data
+  )) & {{CRC_W{1'b0}}, ~LATE_BITS}) == '0);
 
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~data_lanes) == '0);

@@ -30,6 +30,8 @@ module tb_agr_fcs;
   logic             force_error;
   logic       [7:0] direct_mask;
   gmii_word_t       direct_word;
+  logic       [7:0] late_mask;
+  logic       [7:0] fold_lanes;
 
   agr_fcs dut (
       .i_clk        (clk),
@@ -39,7 +41,7 @@ module tb_agr_fcs;
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
       .i_fold_data  (edit_word.data),
-      .i_fold_lanes (edit_mask),
+      .i_fold_lanes (fold_lanes),
       .i_last       (last_word),
       .i_sof        (sof),
       .i_force_error(force_error),
@@ -91,6 +93,7 @@ module tb_agr_fcs;
   bit           stream_expect_ctrl[$];
   bit           stream_edit       [$];
   bit           stream_direct     [$];
+  bit           stream_late       [$];
   int           frame_start_word  [$];
   bit           frame_force       [$];
   bit           frame_good        [$];
@@ -101,11 +104,14 @@ module tb_agr_fcs;
   int           forced_tails;
   int           bad_frames;
   int           direct_bytes;
+  int           late_bytes;
+  int           late_flags;
 
   function automatic void push_byte(bit ctrl, byte unsigned old_value, byte unsigned new_value,
                                     bit edited, bit expect_ctrl, byte unsigned expect_value,
-                                    bit direct = 1'b0);
+                                    bit direct = 1'b0, bit late = 1'b0);
     stream_direct.push_back(direct);
+    stream_late.push_back(late);
     stream_ctrl.push_back(ctrl);
     stream_old.push_back(old_value);
     stream_new.push_back(new_value);
@@ -123,9 +129,13 @@ module tb_agr_fcs;
     bytes_t        frame_new;
     bit            edited      [$];
     bit            direct_wanted[$];
+    bit            late_wanted  [$];
     bit            direct;
+    bit            late;
+    int            flag_index;
     int            fcs_word;
     bit            direct_region;
+    bit            late_region;
     int            data_length;
     int            regions;
     int            first;
@@ -153,6 +163,7 @@ module tb_agr_fcs;
       frame_old.push_back(8'(next_random()));
       edited.push_back(1'b0);
       direct_wanted.push_back(1'b0);
+      late_wanted.push_back(1'b0);
     end
 
     // edit regions, often just ahead of the FCS
@@ -162,13 +173,23 @@ module tb_agr_fcs;
       else first = pick(0, data_length - 1);
       span = pick(1, 10);
       direct_region = pick(0, 2) == 0;
+      late_region = !direct_region && pick(0, 2) == 0;
       for (int index = first; index < first + span && index < data_length; index++) begin
         edited[index] = 1'b1;
         direct_wanted[index] = direct_region;
+        late_wanted[index] = late_region;
       end
     end
     foreach (frame_old[index]) begin
       frame_new.push_back(edited[index] ? 8'(next_random()) : frame_old[index]);
+    end
+
+    // A late flag edit changes the twoStepFlag bit alone.
+    flag_index = pick(0, 3) == 0 ? pick(0, data_length - 1) : -1;
+    if (flag_index >= 0 && !edited[flag_index]) begin
+      edited[flag_index] = 1'b1;
+      late_wanted[flag_index] = 1'b1;
+      frame_new[flag_index] = frame_old[flag_index] ^ 8'(1 << TWO_STEP_BIT);
     end
 
     crc_old = crc32(frame_old);
@@ -187,15 +208,22 @@ module tb_agr_fcs;
     push_byte(1'b0, SFD, SFD, 1'b0, 1'b0, SFD);
 
     // data, then FCS with the error character in its last byte when forced
-    // Direct bytes lie in lanes 2 to 7 of a word that holds no FCS byte.
+    // Direct bytes lie in lanes 2 to 7 of a word that holds no FCS byte. Late
+    // bytes miss the early copy and keep to the same words, in lanes 2 to 7 or
+    // as the flag bit in lane 0.
     head = (stream_ctrl.size() + data_length) % 8;
     fcs_word = (stream_ctrl.size() + data_length) / 8;
     foreach (frame_old[index]) begin
       direct = edited[index] && direct_wanted[index] &&
           (stream_ctrl.size() % 8) >= FIRST_DIRECT_LANE && (stream_ctrl.size() / 8) < fcs_word;
+      late = edited[index] && late_wanted[index] && (stream_ctrl.size() / 8) < fcs_word &&
+          ((stream_ctrl.size() % 8) >= FIRST_DIRECT_LANE || ((stream_ctrl.size() % 8) == 0 &&
+           (frame_old[index] ^ frame_new[index]) == 8'(1 << TWO_STEP_BIT)));
       direct_bytes += direct ? 1 : 0;
+      late_bytes += late ? 1 : 0;
+      late_flags += late && (stream_ctrl.size() % 8) < FIRST_DIRECT_LANE ? 1 : 0;
       push_byte(1'b0, frame_old[index], frame_new[index], edited[index], 1'b0, frame_new[index],
-                direct);
+                direct, late);
       if (edited[index] && index >= data_length - head) fcs_word_edits[head]++;
     end
     for (int index = 0; index < FCS_BYTES; index++) begin
@@ -295,6 +323,8 @@ module tb_agr_fcs;
     forced_tails = 0;
     bad_frames = 0;
     direct_bytes = 0;
+    late_bytes = 0;
+    late_flags = 0;
 
     // reference self-check
     if (crc32(
@@ -318,6 +348,8 @@ module tb_agr_fcs;
     force_error = 1'b0;
     direct_mask = '0;
     direct_word = GMII_IDLE;
+    late_mask   = '0;
+    fold_lanes  = '0;
     repeat (4) @(posedge clk);
 
     for (int word = 0; word < words; word++) begin
@@ -330,8 +362,10 @@ module tb_agr_fcs;
       for (int lane = 0; lane < LANES; lane++) begin
         edit_mask[lane] = stream_edit[8*word+lane];
         direct_mask[lane] = 8 * word + lane < stream_direct.size() && stream_direct[8*word+lane];
+        late_mask[lane] = 8 * word + lane < stream_late.size() && stream_late[8*word+lane];
         if (direct_mask[lane]) edit_word.data[8*lane+:8] = old_word.data[8*lane+:8];
       end
+      fold_lanes = edit_mask & ~late_mask;
       sof = (old_word.ctrl[0] && old_word.data[7:0] == CH_START) ||
           (old_word.ctrl[4] && old_word.data[39:32] == CH_START);
       while (next_frame < frame_start_word.size() && frame_start_word[next_frame] <= word) begin
@@ -372,8 +406,8 @@ module tb_agr_fcs;
         errors++;
       end
     end
-    if (direct_bytes == 0) begin
-      $error("no direct byte");
+    if (direct_bytes == 0 || late_bytes == 0 || late_flags == 0) begin
+      $error("no direct byte, late byte or late flag bit");
       errors++;
     end
     if (forced_tails == 0 || bad_frames == 0) begin
