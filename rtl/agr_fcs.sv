@@ -12,13 +12,15 @@ module agr_fcs
     input  gmii_word_t              i_next,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gmii_word_t              i_edit,
-    // new bytes of the FCS word, without the late byte-63 decision
+    // data of the edit word without the late byte-63 decision
     input  logic       [DATA_W-1:0] i_fold_data,
-    input  logic       [ LANES-1:0] i_fold_lanes,
-    // the edited lanes are read by the assertions only
+    // the early lanes are read by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [ LANES-1:0] i_fold_lanes,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [ LANES-1:0] i_edit_mask,
     // only the data lanes of R6 are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gmii_word_t              i_last,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_sof,
@@ -214,19 +216,22 @@ module agr_fcs
   // bits, which cancel as lanes 4 to 7 do. These are the lanes of a direct L2
   // sum (2 and 3) and the twoStepFlag bit of lane 0, which the late byte-63
   // decision may clear. The FCS word takes every new byte from the early copy.
+  //
+  // The early copy is read without its lane mask. It is the edit word of a
+  // frame taken as long, so it differs from the edit word on direct lanes, in
+  // the cycle of the byte-63 decision, and in a frame that is never edited.
+  // The first two fall on late bits or on lanes 4 to 7 outside the FCS word.
+  // The last one leaves a wrong delta, so the FCS of a frame without an edit
+  // is left as it is.
   localparam logic [CRC_W-1:0] LATE_BITS = {16'hFFFF, 16'(1 << TWO_STEP_BIT)};
 
-  logic [DATA_W-1:0] fold_bits;
-  logic [DATA_W-1:0] fold_word;
   logic [DATA_W-1:0] early_bits;
   logic [DATA_W-1:0] pattern;
   crc_t              late_low;
   crc_t              late_high;
 
-  assign fold_bits  = lane_bits(i_fold_lanes);
-  assign fold_word  = (i_old.data & ~fold_bits) | (i_fold_data & fold_bits);
   assign early_bits = fold ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS};
-  assign pattern    = i_old.data ^ (fold_word & early_bits);
+  assign pattern    = i_old.data ^ (i_fold_data & early_bits);
   assign late_low   = i_last.data[CRC_W-1:0] & LATE_BITS;
   assign late_high  = i_last.data[DATA_W-1:CRC_W];
 
@@ -261,6 +266,11 @@ module agr_fcs
   lanes_t              flip_lanes;
   logic   [DATA_W-1:0] flip_bits;
   lanes_t              error_lanes;
+  logic                edited;
+  logic                edited_r;
+  logic                edited_nxt;
+
+  assign edited = edited_r || i_edit_mask != '0;
 
   always_comb begin
     if (tail_r) folded = crc_r;
@@ -276,7 +286,7 @@ module agr_fcs
     flip_lanes = '0;
     if (fold) flip_lanes = lanes_t'({FCS_BYTES{1'b1}}) << head_bytes;
     else if (tail_r) flip_lanes = term_first - lanes_t'(1);
-    flip_lanes = flip_lanes & ~i_edit.ctrl;
+    flip_lanes = edited ? flip_lanes & ~i_edit.ctrl : '0;
   end
 
   assign flip_bits = {rotated, rotated} & lane_bits(flip_lanes);
@@ -304,6 +314,7 @@ module agr_fcs
   assign open_nxt = i_sof || (open_r && !fold && term_old == '0);
   assign tail_nxt = tail_pending;
   assign tail_error_nxt = tail_pending && i_force_error;
+  assign edited_nxt = !i_sof && edited;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,11 +322,13 @@ module agr_fcs
       tail_r       <= 1'b0;
       tail_error_r <= 1'b0;
       sof_r        <= 1'b0;
+      edited_r     <= 1'b0;
     end else begin
       open_r       <= open_nxt;
       tail_r       <= tail_nxt;
       tail_error_r <= tail_error_nxt;
       sof_r        <= i_sof;
+      edited_r     <= edited_nxt;
     end
   end
 
@@ -361,10 +374,21 @@ module agr_fcs
       flip_bits | (i_edit.data ^ i_old.data)
   )) == '0);
 
-  // the early copy matches the edit word in the FCS word, and elsewhere on
-  // lanes 0 to 3 outside the late bits
-  assert property (fold |-> fold_word == i_edit.data);
-  assert property (((i_edit.data ^ fold_word) & early_bits) == '0);
+  // The early copy matches the edit word on every bit taken from it in a
+  // frame with an edit, before and after that edit. Its lanes are edited.
+  logic early_differs;
+  logic differed_r;
+
+  assign early_differs = ((i_edit.data ^ i_fold_data) & early_bits) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sof) differed_r <= 1'b0;
+    else if (early_differs) differed_r <= 1'b1;
+  end
+
+  assert property (early_differs |-> !edited);
+  assert property (differed_r |-> i_edit_mask == '0);
+  assert property ((i_fold_lanes & ~i_edit_mask) == '0);
 
   // no byte joins behind this unit on lanes 0 to 3 outside the late bits
   assert property ($past(

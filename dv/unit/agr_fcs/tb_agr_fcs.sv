@@ -32,6 +32,7 @@ module tb_agr_fcs;
   gmii_word_t       direct_word;
   logic       [7:0] late_mask;
   logic       [7:0] fold_lanes;
+  logic      [63:0] fold_data;
 
   agr_fcs dut (
       .i_clk        (clk),
@@ -40,7 +41,7 @@ module tb_agr_fcs;
       .i_next       (next_word),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
-      .i_fold_data  (edit_word.data),
+      .i_fold_data  (fold_data),
       .i_fold_lanes (fold_lanes),
       .i_last       (last_word),
       .i_sof        (sof),
@@ -94,6 +95,7 @@ module tb_agr_fcs;
   bit           stream_edit       [$];
   bit           stream_direct     [$];
   bit           stream_late       [$];
+  bit           stream_stale      [$];
   int           frame_start_word  [$];
   bit           frame_force       [$];
   bit           frame_good        [$];
@@ -106,12 +108,14 @@ module tb_agr_fcs;
   int           direct_bytes;
   int           late_bytes;
   int           late_flags;
+  int           stale_frames;
 
   function automatic void push_byte(bit ctrl, byte unsigned old_value, byte unsigned new_value,
                                     bit edited, bit expect_ctrl, byte unsigned expect_value,
-                                    bit direct = 1'b0, bit late = 1'b0);
+                                    bit direct = 1'b0, bit late = 1'b0, bit stale = 1'b0);
     stream_direct.push_back(direct);
     stream_late.push_back(late);
+    stream_stale.push_back(stale);
     stream_ctrl.push_back(ctrl);
     stream_old.push_back(old_value);
     stream_new.push_back(new_value);
@@ -136,6 +140,9 @@ module tb_agr_fcs;
     int            fcs_word;
     bit            direct_region;
     bit            late_region;
+    bit            stale_frame;
+    int            stale_first;
+    int            stale_span;
     int            data_length;
     int            regions;
     int            first;
@@ -192,6 +199,15 @@ module tb_agr_fcs;
       frame_new[flag_index] = frame_old[flag_index] ^ 8'(1 << TWO_STEP_BIT);
     end
 
+    // A frame without an edit may still show fields in the early copy, as
+    // one that ends before byte 63 does.
+    stale_frame = 1'b1;
+    foreach (edited[index]) stale_frame &= !edited[index];
+    stale_frame &= pick(0, 1) == 0;
+    stale_first = pick(0, data_length - 1);
+    stale_span  = pick(1, 12);
+    stale_frames += stale_frame ? 1 : 0;
+
     crc_old = crc32(frame_old);
     crc_new = crc32(frame_new);
     good = pick(0, 4) != 0;
@@ -223,7 +239,8 @@ module tb_agr_fcs;
       late_bytes += late ? 1 : 0;
       late_flags += late && (stream_ctrl.size() % 8) < FIRST_DIRECT_LANE ? 1 : 0;
       push_byte(1'b0, frame_old[index], frame_new[index], edited[index], 1'b0, frame_new[index],
-                direct, late);
+                direct, late,
+                stale_frame && index >= stale_first && index < stale_first + stale_span);
       if (edited[index] && index >= data_length - head) fcs_word_edits[head]++;
     end
     for (int index = 0; index < FCS_BYTES; index++) begin
@@ -325,6 +342,7 @@ module tb_agr_fcs;
     direct_bytes = 0;
     late_bytes = 0;
     late_flags = 0;
+    stale_frames = 0;
 
     // reference self-check
     if (crc32(
@@ -350,6 +368,7 @@ module tb_agr_fcs;
     direct_word = GMII_IDLE;
     late_mask   = '0;
     fold_lanes  = '0;
+    fold_data   = '0;
     repeat (4) @(posedge clk);
 
     for (int word = 0; word < words; word++) begin
@@ -359,13 +378,21 @@ module tb_agr_fcs;
       next_word = stream_word(word + 1, 1'b0);
       edit_word = stream_word(word, 1'b1);
       direct_word = edit_word;
+      fold_data = edit_word.data;
       for (int lane = 0; lane < LANES; lane++) begin
         edit_mask[lane] = stream_edit[8*word+lane];
         direct_mask[lane] = 8 * word + lane < stream_direct.size() && stream_direct[8*word+lane];
         late_mask[lane] = 8 * word + lane < stream_late.size() && stream_late[8*word+lane];
-        if (direct_mask[lane]) edit_word.data[8*lane+:8] = old_word.data[8*lane+:8];
+        // the early copy holds a stale sum on direct lanes
+        if (direct_mask[lane]) begin
+          edit_word.data[8*lane+:8] = old_word.data[8*lane+:8];
+          fold_data[8*lane+:8] = 8'(next_random());
+        end
+        if (8 * word + lane < stream_stale.size() && stream_stale[8*word+lane]) begin
+          fold_data[8*lane+:8] = 8'(next_random());
+        end
       end
-      fold_lanes = edit_mask & ~late_mask;
+      fold_lanes = edit_mask & ~late_mask & ~direct_mask;
       sof = (old_word.ctrl[0] && old_word.data[7:0] == CH_START) ||
           (old_word.ctrl[4] && old_word.data[39:32] == CH_START);
       while (next_frame < frame_start_word.size() && frame_start_word[next_frame] <= word) begin
@@ -406,8 +433,8 @@ module tb_agr_fcs;
         errors++;
       end
     end
-    if (direct_bytes == 0 || late_bytes == 0 || late_flags == 0) begin
-      $error("no direct byte, late byte or late flag bit");
+    if (direct_bytes == 0 || late_bytes == 0 || late_flags == 0 || stale_frames == 0) begin
+      $error("no direct byte, late byte, late flag bit or stale early copy");
       errors++;
     end
     if (forced_tails == 0 || bad_frames == 0) begin
