@@ -212,17 +212,14 @@ module agr_fcs
   // ==========================================================================
   // Lanes 4 to 7 enter with their old bytes and R6 brings their new bytes a
   // cycle later, so unedited lanes cancel. Lanes 0 to 3 take their new bytes
-  // here from the editor's early copy, so R6 adds nothing to them but the late
-  // bits, which cancel as lanes 4 to 7 do. These are the lanes of a direct L2
-  // sum (2 and 3) and the twoStepFlag bit of lane 0, which the late byte-63
-  // decision may clear. The FCS word takes every new byte from the early copy.
+  // from the early copy, except the late bits (lanes 2 and 3 of a direct L2 sum
+  // and the twoStepFlag bit that the late byte-63 decision may clear), which
+  // cancel as lanes 4 to 7 do. The FCS word takes every new byte from the
+  // early copy.
   //
-  // The early copy is read without its lane mask. It is the edit word of a
-  // frame taken as long, so it differs from the edit word on direct lanes, in
-  // the cycle of the byte-63 decision, and in a frame that is never edited.
-  // The first two fall on late bits or on lanes 4 to 7 outside the FCS word.
-  // The last one leaves a wrong delta, so the FCS of a frame without an edit
-  // is left as it is.
+  // The early copy is read without its lane mask. It differs from the edit
+  // word only on late bits, on lanes 4 to 7 and in a frame that is never
+  // edited, so the FCS of a frame without an edit is left as it is.
   localparam logic [CRC_W-1:0] LATE_BITS = {16'hFFFF, 16'(1 << TWO_STEP_BIT)};
 
   logic [DATA_W-1:0] early_bits;
