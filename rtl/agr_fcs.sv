@@ -12,13 +12,15 @@ module agr_fcs
     input  gmii_word_t              i_next,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gmii_word_t              i_edit,
-    // new bytes of the FCS word, without the late byte-63 decision
+    // data of the edit word without the late byte-63 decision
     input  logic       [DATA_W-1:0] i_fold_data,
-    input  logic       [ LANES-1:0] i_fold_lanes,
-    // the edited lanes are read by the assertions only
+    // the early lanes are read by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [ LANES-1:0] i_fold_lanes,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [ LANES-1:0] i_edit_mask,
     // only the data lanes of R6 are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gmii_word_t              i_last,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_sof,
@@ -208,29 +210,35 @@ module agr_fcs
   // ==========================================================================
   // Edit pattern
   // ==========================================================================
-  // Outside the FCS word every lane enters with its old byte, and R6 brings
-  // the new bytes a cycle later. Unedited lanes cancel, so no mask is needed.
-  // The FCS word takes its new bytes here from the editor's early copy, which
-  // leaves out the late byte-63 decision to keep the entering word off the
-  // fold. Only register bytes share a word with the FCS, long after byte 63.
-  logic [DATA_W-1:0] fold_bits;
-  logic [DATA_W-1:0] fold_word;
+  // Lanes 4 to 7 enter with their old bytes and R6 brings their new bytes a
+  // cycle later, so unedited lanes cancel. Lanes 0 to 3 take their new bytes
+  // from the early copy, except the late bits (lanes 2 and 3 of a direct L2 sum
+  // and the twoStepFlag bit that the late byte-63 decision may clear), which
+  // cancel as lanes 4 to 7 do. The FCS word takes every new byte from the
+  // early copy.
+  //
+  // The early copy is read without its lane mask. It differs from the edit
+  // word only on late bits, on lanes 4 to 7 and in a frame that is never
+  // edited, so the FCS of a frame without an edit is left as it is.
+  localparam logic [CRC_W-1:0] LATE_BITS = {16'hFFFF, 16'(1 << TWO_STEP_BIT)};
+
+  logic [DATA_W-1:0] early_bits;
   logic [DATA_W-1:0] pattern;
   crc_t              late_low;
   crc_t              late_high;
 
-  assign fold_bits = lane_bits(i_fold_lanes);
-  assign fold_word = (i_old.data & ~fold_bits) | (i_fold_data & fold_bits);
-  assign pattern   = fold ? i_old.data ^ fold_word : i_old.data;
-  assign late_low  = i_last.data[CRC_W-1:0];
-  assign late_high = i_last.data[DATA_W-1:CRC_W];
+  assign early_bits = fold ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS};
+  assign pattern    = i_old.data ^ (i_fold_data & early_bits);
+  assign late_low   = i_last.data[CRC_W-1:0] & LATE_BITS;
+  assign late_high  = i_last.data[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // Accumulator
   // ==========================================================================
   // The register holds the state through the last word one four-byte advance
-  // short, without the new bytes of that word. It counts as zero in the
-  // cycle after a start word.
+  // short, without the new bytes that R6 brings. It counts as zero in the
+  // cycle after a start word. The late bits are advanced once more through the
+  // four-byte table, whose other inputs are tied off.
   crc_t crc_r;
   crc_t crc_nxt;
   crc_t state;
@@ -255,6 +263,11 @@ module agr_fcs
   lanes_t              flip_lanes;
   logic   [DATA_W-1:0] flip_bits;
   lanes_t              error_lanes;
+  logic                edited;
+  logic                edited_r;
+  logic                edited_nxt;
+
+  assign edited = edited_r || i_edit_mask != '0;
 
   always_comb begin
     if (tail_r) folded = crc_r;
@@ -270,7 +283,7 @@ module agr_fcs
     flip_lanes = '0;
     if (fold) flip_lanes = lanes_t'({FCS_BYTES{1'b1}}) << head_bytes;
     else if (tail_r) flip_lanes = term_first - lanes_t'(1);
-    flip_lanes = flip_lanes & ~i_edit.ctrl;
+    flip_lanes = edited ? flip_lanes & ~i_edit.ctrl : '0;
   end
 
   assign flip_bits = {rotated, rotated} & lane_bits(flip_lanes);
@@ -298,6 +311,7 @@ module agr_fcs
   assign open_nxt = i_sof || (open_r && !fold && term_old == '0);
   assign tail_nxt = tail_pending;
   assign tail_error_nxt = tail_pending && i_force_error;
+  assign edited_nxt = !i_sof && edited;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,11 +319,13 @@ module agr_fcs
       tail_r       <= 1'b0;
       tail_error_r <= 1'b0;
       sof_r        <= 1'b0;
+      edited_r     <= 1'b0;
     end else begin
       open_r       <= open_nxt;
       tail_r       <= tail_nxt;
       tail_error_r <= tail_error_nxt;
       sof_r        <= i_sof;
+      edited_r     <= edited_nxt;
     end
   end
 
@@ -355,8 +371,28 @@ module agr_fcs
       flip_bits | (i_edit.data ^ i_old.data)
   )) == '0);
 
-  // the early copy matches the edit word in the FCS word
-  assert property (fold |-> fold_word == i_edit.data);
+  // The early copy matches the edit word on every bit taken from it in a
+  // frame with an edit, before and after that edit. Its lanes are edited.
+  logic early_differs;
+  logic differed_r;
+
+  assign early_differs = ((i_edit.data ^ i_fold_data) & early_bits) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sof) differed_r <= 1'b0;
+    else if (early_differs) differed_r <= 1'b1;
+  end
+
+  assert property (early_differs |-> !edited);
+  assert property (differed_r |-> i_edit_mask == '0);
+  assert property ((i_fold_lanes & ~i_edit_mask) == '0);
+
+  // no byte joins behind this unit on lanes 0 to 3 outside the late bits
+  assert property ($past(
+      i_rst_n
+  ) |-> ((i_last.data ^ $past(
+      o_word.data
+  )) & {{CRC_W{1'b0}}, ~LATE_BITS}) == '0);
 
   // FCS and tail never edited
   assert property (fold |-> (i_edit_mask & ~data_lanes) == '0);
