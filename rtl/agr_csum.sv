@@ -1,12 +1,14 @@
 // ============================================================================
-// agr_csum.sv: incremental UDP checksum and IPv6 trailer update
+// agr_csum.sv: UDP checksum and IPv6 trailer update by residues
 // ============================================================================
 module agr_csum
   import agr_pkg::*;
-(
+#(
+    parameter bit INGRESS = 1'b0
+) (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  gmii_word_t  [ 5:1] i_line,
+    input  logic  [DATA_W-1:0] i_r3_data,
     input  widx_t              i_out_widx,
     input  logic               i_out_data,
     input  logic               i_out_sof,
@@ -15,11 +17,20 @@ module agr_csum
     input  frame_desc_t        i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               i_corr_en,
-    input  corr_t              i_corr_new,
     input  logic               i_flags_clr,
     input  logic               i_origin_en,
-    input  tod_ns_t            i_origin_new,
     input  logic               i_cancel,
+    // terms of the correction add
+    input  corr_t              i_operand,
+    input  hint_t              i_hint,
+    input  asym_t              i_asym,
+    input  logic               i_add_plus,
+    input  logic               i_add_sub,
+    input  logic               i_add_asym,
+    input  logic        [ 1:0] i_corr_wraps,
+    input  logic               i_corr_old_ones,
+    input  corr_t              i_corr_new,
+    input  tod_ns_t            i_origin_new,
     output logic               o_csum_write,
     output logic        [15:0] o_csum_value
 );
@@ -30,42 +41,23 @@ module agr_csum
   localparam int WORD_W = 16;
   localparam int BYTE_W = 8;
   localparam int SLOTS = DATA_W / WORD_W;
-  localparam int CORR_WORDS = CORR_W / WORD_W;
-  localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
-  localparam int ORIGIN_WORDS = ORIGIN_W / WORD_W;
-  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int TERMS = SLOTS + 1;
   localparam int POS_W = WIDX_W + 1;
-  localparam int TERMS = 10;
-  localparam int TERM_CSUM = 4;
-  localparam int TERM_EXTRA = 5;
-  localparam int TERM_TRAILER = 6;
-  localparam int TERM_SUM = 9;
-
-  // The old words are summed when the last byte of their field is in R1, and
-  // the IPv6 trailer is computed when its first byte is in R4.
-  localparam int FIELD_LEAD = 4;
-  localparam int TRAILER_LEAD = 1;
+  localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
   localparam int CORR_LAST = PTP_CORR + PTP_CORR_BYTES - 1;
-  localparam int ORIGIN_LAST = PTP_ORIGIN + PTP_ORIGIN_BYTES - 1;
-
-  // lines of the delay read at those steps
-  localparam int LINE_CSUM = 3;
-  localparam int LINE_EARLY = 2;
-  localparam int LINE_LATE = 1;
-  localparam int LINE_TRAILER = 4;
-  localparam int LINE_TRAILER_NEXT = 3;
 
   typedef logic [WORD_W-1:0] word_t;
-  typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [LANES-1:0] lanes_t;
 
   typedef struct packed {
     word_t sum;
     word_t carry;
   } pair_t;
 
-  // clearing twoStepFlag (bit 9 of the flags word) adds ~0x0200
-  localparam word_t FLAGS_CLEAR_TERM = ~(word_t'(1) << (BYTE_W + TWO_STEP_BIT));
+  // flags word delta of an insert, ~m + m' (twoStepFlag is bit 9)
+  localparam word_t FLAGS_KEEP = 16'hFFFF;
+  localparam word_t FLAGS_CLEAR = ~(word_t'(1) << (BYTE_W + TWO_STEP_BIT));
 
   // 3:2 compression modulo 2^16-1, carry out of bit 15 wraps to bit 0
   function automatic pair_t ones_csa(word_t a, word_t b, word_t c);
@@ -105,6 +97,10 @@ module agr_csum
     return propagate_bits ^ carries;
   endfunction
 
+  function automatic word_t swap_word(word_t value);
+    return {value[BYTE_W-1:0], value[WORD_W-1:BYTE_W]};
+  endfunction
+
   // network-order word in a slot of a line word
   function automatic word_t slot_word(logic [DATA_W-1:0] data, int slot);
     return {data[WORD_W*slot+:BYTE_W], data[WORD_W*slot+BYTE_W+:BYTE_W]};
@@ -118,272 +114,296 @@ module agr_csum
   logic corr_en_r;
   logic flags_clr_r;
   logic origin_en_r;
+  logic is_ipv4;
+  logic is_ipv6;
+  logic desc_ipv4;
+  logic desc_ipv6;
+  logic desc_active;
+
+  assign desc_ipv4   = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
+  assign desc_ipv6   = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
+  assign desc_active = (desc_ipv4 || desc_ipv6) && (i_corr_en || i_flags_clr || i_origin_en);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       corr_en_r   <= 1'b0;
       flags_clr_r <= 1'b0;
       origin_en_r <= 1'b0;
+      is_ipv4     <= 1'b0;
+      is_ipv6     <= 1'b0;
     end else begin
       corr_en_r   <= i_corr_en;
       flags_clr_r <= i_flags_clr;
       origin_en_r <= i_origin_en;
+      is_ipv4     <= desc_ipv4;
+      is_ipv6     <= desc_ipv6;
     end
   end
 
   // ==========================================================================
   // Schedule
   // ==========================================================================
-  logic  desc_ipv4;
-  logic  desc_ipv6;
-  logic  desc_active;
-  logic  is_ipv4;
-  logic  is_ipv6;
-  pos_t  line_first_widx;
+  // The operand and hint are folded into the sum in two steps after the
+  // start, before any field of the frame reaches R1. On egress they are
+  // complete in the second and third cycle after the sample (start in R6),
+  // on ingress long before the start reaches R5.
+  logic fold_low;
+  logic fold_high;
+
+  if (INGRESS) begin : g_fold_ingress
+    logic sof_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sof_r <= 1'b0;
+      end else begin
+        sof_r <= i_out_sof;
+      end
+    end
+
+    assign fold_low  = i_out_sof;
+    assign fold_high = sof_r && !fold_low;
+  end else begin : g_fold_egress
+    logic [2:0] sof_line_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sof_line_r <= '0;
+      end else begin
+        sof_line_r <= {sof_line_r[1:0], i_out_sof};
+      end
+    end
+
+    assign fold_low  = sof_line_r[1];
+    assign fold_high = sof_line_r[2] && !fold_low;
+  end
+
+  // The field steps are picked on the data word ahead and kept, since the
+  // descriptor comes through the hand-off select of the editor, too late to
+  // steer the terms in the same cycle. The field step is the cycle of the
+  // correction add (last correctionField byte in R1), the new step follows
+  // it. The origin steps take the old originTimestamp (IPv6 insert) and the
+  // trailer steps the old trailer, each as its word passes R3.
+  pos_t  r3_widx;
   pos_t  corr_last_widx;
-  pos_t  origin_last_widx;
+  pos_t  origin_widx;
   pos_t  trailer_widx;
-  pos_t  trailer_next_widx;
-  slot_t head_slot;
-  slot_t origin_slot;
-  slot_t key_slot;
   logic  ahead;
-  logic  field_next;
-  logic  origin_next;
-  logic  new_next;
   logic  field_pick;
   logic  origin_pick;
   logic  trailer_pick;
   logic  field_step;
-  logic  origin_step;
-  logic  trailer_step;
-  logic  trailer_split;
   logic  new_step_r;
-  logic  write_r;
-  logic  split_r;
-  logic  sum_en;
-  word_t sum_r;
-  word_t sum_nxt;
+  logic  origin_first;
+  logic  origin_second_r;
+  logic  origin_second;
+  logic  trailer_first;
+  logic  trailer_second_r;
+  logic  trailer_second;
+  logic  upper_r;
+  logic  [2:0] lane_r;
 
-  assign desc_ipv4   = i_desc.cls == CLASS_IPV4 && !i_desc.csum_zero;
-  assign desc_ipv6   = i_desc.cls == CLASS_IPV6 && i_desc.trailer;
-  assign desc_active = (desc_ipv4 || desc_ipv6) && (i_corr_en || i_flags_clr || i_origin_en);
-
-  // The class is kept a cycle too, for the same reason.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      is_ipv4 <= 1'b0;
-      is_ipv6 <= 1'b0;
-    end else begin
-      is_ipv4 <= desc_ipv4;
-      is_ipv6 <= desc_ipv6;
-    end
-  end
-
-  // word indices of R1 and of the field ends, counted like i_out_widx
-  assign line_first_widx = {1'b0, i_out_widx} + pos_t'(FIELD_LEAD);
+  assign r3_widx        = {1'b0, i_out_widx} + pos_t'(2);
   assign corr_last_widx = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(CORR_LAST) >> 3);
-  assign origin_last_widx = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(ORIGIN_LAST) >> 3);
-  assign trailer_widx = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
-  assign trailer_next_widx = trailer_widx + pos_t'(1);
-
-  // Slot of the byte ahead of the PTP header, or of originTimestamp when that
-  // step is picked, kept a cycle like the positions. The select is made
-  // ahead of the register, because the kept slot steers every word of the
-  // old field and has no time left for a select behind it. Every read of
-  // the header slot falls on a field step, where the key is that slot.
-  assign head_slot = i_desc.ptp_off[2:1] - slot_t'(1);
-  assign origin_slot = head_slot + slot_t'(PTP_ORIGIN / 2 + 1);
-
-  always_ff @(posedge i_clk) begin
-    key_slot <= origin_next ? origin_slot : head_slot;
-  end
-
-  // The steps are picked on the data word ahead of each one and kept, since
-  // the descriptor comes through the hand-off select of the editor, too late
-  // to steer the terms of the sum in the same cycle. The word index then
-  // counts up by one into the step.
-  //
-  // IPv4 takes the checksum, flags and correctionField in one step. IPv6 takes
-  // the flags and correctionField, then originTimestamp, then the trailer.
-  assign ahead = i_out_data && !i_out_sof;
-  assign field_next = desc_active && ahead && line_first_widx + pos_t'(1) == corr_last_widx;
-  assign origin_next = desc_active && desc_ipv6 && ahead &&
-      line_first_widx + pos_t'(1) == origin_last_widx;
+  assign origin_widx    = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(PTP_ORIGIN) >> 3);
+  assign trailer_widx   = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
+  assign ahead          = desc_active && i_out_data && !i_out_sof;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      field_pick   <= 1'b0;
-      origin_pick  <= 1'b0;
-      trailer_pick <= 1'b0;
+      field_pick       <= 1'b0;
+      origin_pick      <= 1'b0;
+      trailer_pick     <= 1'b0;
+      new_step_r       <= 1'b0;
+      origin_second_r  <= 1'b0;
+      trailer_second_r <= 1'b0;
     end else begin
-      field_pick <= field_next;
-      origin_pick <= origin_next;
-      trailer_pick <= desc_active && desc_ipv6 && ahead &&
-          {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD + 1) == trailer_widx;
+      field_pick       <= ahead && r3_widx + pos_t'(3) == corr_last_widx;
+      origin_pick      <= ahead && desc_ipv6 && i_origin_en && r3_widx + pos_t'(1) == origin_widx;
+      trailer_pick     <= ahead && desc_ipv6 && r3_widx + pos_t'(1) == trailer_widx;
+      new_step_r       <= field_step;
+      origin_second_r  <= origin_first;
+      trailer_second_r <= trailer_first;
     end
+  end
+
+  // header and trailer lanes, kept a cycle like the steps
+  always_ff @(posedge i_clk) begin
+    upper_r <= i_desc.ptp_off[2];
+    lane_r  <= i_desc.csum_off[2:0];
   end
 
   // The frame-data flag of R5 settles late, so it only decides whether a
   // picked step is taken.
-  assign field_step = i_out_data && field_pick;
-  assign origin_step = i_out_data && origin_pick;
-  assign trailer_step = i_out_data && trailer_pick;
-  assign trailer_split = &i_desc.csum_off[2:0];
+  assign field_step     = i_out_data && field_pick;
+  assign origin_first   = i_out_data && origin_pick;
+  assign origin_second  = i_out_data && origin_second_r;
+  assign trailer_first  = i_out_data && trailer_pick;
+  assign trailer_second = i_out_data && trailer_second_r;
 
   // ==========================================================================
   // Old words
   // ==========================================================================
-  // Both fields lie in R2 and R1 at their step, the slots above the key in R2
-  // and the rest in R1. originTimestamp also takes the key slot of R2.
-  word_t             old_csum;
-  logic              old_two_step;
+  // Old words are read from R3 by byte. The IPv4 checksum starts at lane 0 or
+  // 4, originTimestamp at lane 4 or 0 of its first word. A trailer at an odd
+  // lane is taken byte-swapped, since its bytes lie in two slots. A trailer
+  // right behind the message shares the last originTimestamp word, and both
+  // are then taken in one step.
+  lanes_t old_bytes;
   word_t [SLOTS-1:0] old_line;
-  word_t             old_extra;
-  word_t             flags_term;
 
   always_comb begin
-    old_csum     = slot_word(i_line[LINE_CSUM].data, 0);
-    old_two_step = i_line[LINE_EARLY].data[TWO_STEP_BIT];
-    old_extra    = slot_word(i_line[LINE_EARLY].data, 0);
-    for (int slot = 1; slot < SLOTS; slot++) begin
-      if (key_slot == SLOT_W'(slot)) begin
-        old_csum     = slot_word(i_line[LINE_CSUM].data, slot);
-        old_two_step = i_line[LINE_EARLY].data[WORD_W*slot+TWO_STEP_BIT];
-        old_extra    = slot_word(i_line[LINE_EARLY].data, slot);
+    old_bytes = '0;
+    if (field_pick && is_ipv4) old_bytes = upper_r ? 8'h30 : 8'h03;
+    if (origin_pick) old_bytes = upper_r ? 8'hFF : 8'hF0;
+    if (origin_second_r) old_bytes = upper_r ? 8'h03 : 8'h3F;
+    if (trailer_pick) old_bytes = old_bytes | lanes_t'(8'h03 << lane_r);
+    if (trailer_second_r && lane_r == 3'd7) old_bytes = 8'h01;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      old_line[slot] = ~slot_word(i_r3_data, slot) &
+          {{BYTE_W{old_bytes[2*slot]}}, {BYTE_W{old_bytes[2*slot+1]}}};
+    end
+  end
+
+  // ==========================================================================
+  // Terms
+  // ==========================================================================
+  // The correctionField delta is the fold of the add's terms less the
+  // number of times the add wrapped past 2^64, since 2^64 is 1 modulo
+  // 2^16-1. The unsigned time operand (and on egress the hint) is folded
+  // first and takes its sign at the field step, a subtract adding the
+  // complement and one carry for each inverted term.
+  localparam int HALF_OP_W = CORR_W / 2;
+
+  logic  [ORIGIN_W-1:0] origin_bits;
+  logic  [HALF_OP_W-1:0] operand_half;
+  word_t                 asym_low;
+  word_t                 asym_high;
+  word_t                 carry_ins;
+  word_t                 fixed_term;
+  word_t                 sum_term;
+  word_t [   TERMS-1:0] terms;
+  logic                  asym_on;
+  logic                  hint_on;
+  logic                  [1:0] wraps_r;
+  word_t                 sum_r;
+
+  // the wraps of the add are kept for the new step
+  always_ff @(posedge i_clk) begin
+    if (field_step) wraps_r <= i_corr_wraps;
+  end
+
+  assign origin_bits  = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
+  assign operand_half = fold_low ? i_operand[HALF_OP_W-1:0] : i_operand[CORR_W-1:HALF_OP_W];
+  assign asym_on      = corr_en_r && i_add_asym;
+  assign hint_on      = !INGRESS && fold_high;
+  assign asym_low     = word_t'(i_asym);
+  assign asym_high    = {{(2 * WORD_W - ASYM_W) {i_asym[ASYM_W-1]}}, i_asym[ASYM_W-1:WORD_W]};
+
+  // carry-ins of the add: one per inverted term
+  always_comb begin
+    carry_ins = '0;
+    if (corr_en_r) begin
+      carry_ins = word_t'(i_add_sub) + word_t'(!INGRESS && i_add_sub) +
+          word_t'(!INGRESS && i_add_asym);
+    end
+  end
+
+  // the flags delta and carry-ins at the field step, the wraps at the new step
+  always_comb begin
+    fixed_term = '0;
+    if (field_pick) begin
+      fixed_term = carry_ins;
+      if (origin_en_r) begin
+        fixed_term = ones_add(flags_clr_r ? FLAGS_CLEAR : FLAGS_KEEP, carry_ins);
       end
     end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      old_line[slot] = slot > key_slot ? slot_word(i_line[LINE_EARLY].data, slot) :
-          slot_word(i_line[LINE_LATE].data, slot);
-    end
+    if (new_step_r && corr_en_r) fixed_term = ~word_t'(wraps_r);
   end
 
-  // An insert that finds twoStepFlag clear still adds its flags pair, ~m + m.
-  // The sum is then 0x0000 only when no word is edited, which fixes how a
-  // trailer that sums to zero is encoded.
   always_comb begin
-    flags_term = '0;
-    if (flags_clr_r || origin_en_r) begin
-      flags_term = flags_clr_r && old_two_step ? FLAGS_CLEAR_TERM : '1;
+    sum_term = '0;
+    if (fold_high || new_step_r || origin_pick || origin_second_r || trailer_pick ||
+        trailer_second_r) begin
+      sum_term = sum_r;
+    end
+    if (field_pick && corr_en_r) begin
+      sum_term = (sum_r & {WORD_W{i_add_plus}}) | (~sum_r & {WORD_W{i_add_sub}});
     end
   end
 
-  // ==========================================================================
-  // IPv6 trailer
-  // ==========================================================================
-  // The register holds the sum of the old words inverted and the new words,
-  // which the trailer takes away, byte-swapped at an odd offset.
-  logic  [DATA_W+BYTE_W-1:0] trailer_window;
-  logic  [              2:0] trailer_lane_r;
-  word_t                     trailer_lanes;
-  word_t                     trailer_old;
-  word_t                     trailer_delta;
-
-  // The trailer lane is taken from a copy made a cycle early. The descriptor
-  // reaches this unit through the hand-off select of the editor, too late to
-  // steer the lane select ahead of the trailer add.
-  always_ff @(posedge i_clk) begin
-    trailer_lane_r <= i_desc.csum_off[2:0];
+  always_comb begin
+    terms = '0;
+    for (int slot = 0; slot < SLOTS; slot++) terms[slot] = old_line[slot];
+    if (fold_low || fold_high) begin
+      terms[0] = terms[0] | operand_half[0+:WORD_W];
+      terms[1] = terms[1] | operand_half[WORD_W+:WORD_W];
+    end
+    if (hint_on) begin
+      terms[2] = terms[2] | i_hint[0+:WORD_W];
+      terms[3] = terms[3] | i_hint[WORD_W+:WORD_W];
+    end
+    if (field_pick && asym_on) begin
+      terms[3] = terms[3] | (INGRESS ? asym_low : ~asym_low);
+      terms[SLOTS] = INGRESS ? asym_high : ~asym_high;
+    end
+    if (new_step_r && origin_en_r) begin
+      for (int index = 0; index < TERMS; index++) begin
+        terms[index] = terms[index] | origin_bits[WORD_W*index+:WORD_W];
+      end
+    end
   end
-
-  assign trailer_window = {i_line[LINE_TRAILER_NEXT].data[BYTE_W-1:0], i_line[LINE_TRAILER].data};
-  assign trailer_lanes = trailer_window[BYTE_W*trailer_lane_r+:WORD_W];
-  assign trailer_old = {trailer_lanes[BYTE_W-1:0], trailer_lanes[WORD_W-1:BYTE_W]};
-  assign trailer_delta = trailer_lane_r[0] ? {sum_r[BYTE_W-1:0], sum_r[WORD_W-1:BYTE_W]} : sum_r;
 
   // ==========================================================================
   // Shared sum
   // ==========================================================================
-  // The steps come one a cycle, so all of them share one tree and one
-  // end-around add. The terms of the other steps are zero.
-  logic                 old_step;
-  logic                 line_take;
-  logic                 corr_take;
-  logic                 origin_take;
-  logic  [ORIGIN_W-1:0] origin_bits;
-  word_t [   TERMS-1:0] terms;
-  pair_t                level1_a;
-  pair_t                level1_b;
-  pair_t                level1_c;
-  pair_t                level2_a;
-  pair_t                level2_b;
-  pair_t                level3;
-  pair_t                level4;
-  pair_t                level5;
-  word_t                total;
-  logic                 total_ones;
-  word_t                inverted;
-
-  assign old_step    = field_step || origin_step;
-  assign new_next    = (field_step && is_ipv4) || origin_step;
-  assign origin_bits = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
-  assign line_take   = origin_pick ? origin_en_r : field_pick && corr_en_r;
-  assign corr_take   = new_step_r && corr_en_r;
-  assign origin_take = new_step_r && origin_en_r;
-
-  always_comb begin
-    for (int index = 0; index < CORR_WORDS; index++) begin
-      terms[index] = (corr_take ? i_corr_new[WORD_W*index+:WORD_W] : '0) |
-          (line_take ? ~old_line[index] : '0);
-    end
-    for (int index = 0; index < ORIGIN_WORDS; index++) begin
-      terms[CORR_WORDS+index] = origin_take ? origin_bits[WORD_W*index+:WORD_W] : '0;
-    end
-    if (field_pick && is_ipv4) terms[TERM_CSUM] = terms[TERM_CSUM] | ~old_csum;
-    if (field_pick) terms[TERM_EXTRA] = terms[TERM_EXTRA] | flags_term;
-    if (origin_pick && origin_en_r) terms[TERM_EXTRA] = terms[TERM_EXTRA] | ~old_extra;
-    if (trailer_pick) terms[TERM_TRAILER] = terms[TERM_TRAILER] | ~trailer_old;
-    terms[TERM_SUM] = '0;
-    if (origin_pick || new_step_r) terms[TERM_SUM] = sum_r;
-    if (trailer_pick) terms[TERM_SUM] = trailer_delta;
-  end
+  pair_t level1_a;
+  pair_t level1_b;
+  pair_t level2;
+  pair_t level3;
+  pair_t level4;
+  word_t total;
+  logic  total_ones;
+  word_t sum_nxt;
+  logic  sum_en;
+  logic  pair_zero_r;
+  logic  write_r;
+  logic  split_r;
+  logic  special;
 
   assign level1_a = ones_csa(terms[0], terms[1], terms[2]);
-  assign level1_b = ones_csa(terms[3], terms[4], terms[5]);
-  assign level1_c = ones_csa(terms[6], terms[7], terms[8]);
-  assign level2_a = ones_csa(level1_a.sum, level1_a.carry, level1_b.sum);
-  assign level2_b = ones_csa(level1_b.carry, level1_c.sum, level1_c.carry);
-  assign level3 = ones_csa(level2_a.sum, level2_a.carry, level2_b.sum);
-  assign level4 = ones_csa(level3.sum, level3.carry, level2_b.carry);
-  assign level5 = ones_csa(level4.sum, level4.carry, terms[TERM_SUM]);
-  assign total = ones_add(level5.sum, level5.carry);
-  assign inverted = ~total;
+  assign level1_b = ones_csa(terms[3], terms[4], fixed_term);
+  assign level2 = ones_csa(level1_a.sum, level1_a.carry, level1_b.sum);
+  assign level3 = ones_csa(level2.sum, level2.carry, level1_b.carry);
+  assign level4 = ones_csa(level3.sum, level3.carry, sum_term);
+  assign total = ones_add(level4.sum, level4.carry);
 
-  // The test for an all-ones sum runs beside the end-around add. The add
-  // gives all ones exactly when the pair is complementary or all ones.
-  assign total_ones = &(level5.sum ^ level5.carry) || (&level5.sum && &level5.carry);
+  // all ones exactly when the pair is complementary or all ones
+  assign total_ones = &(level4.sum ^ level4.carry) || (&level4.sum && &level4.carry);
 
-  // ==========================================================================
-  // Registers
-  // ==========================================================================
+  // Reference sums add ~m + m' for every edited word and give zero only when
+  // each of those terms is zero. With no insert this is a correctionField
+  // that was all ones and becomes zero, and then the delta is held as zero,
+  // so that a trailer of 0xFFFF is kept as 0xFFFF.
+  always_ff @(posedge i_clk) begin
+    if (field_step) pair_zero_r <= i_corr_old_ones;
+  end
+
+  assign special = is_ipv6 && corr_en_r && !origin_en_r && pair_zero_r && i_corr_new == '0;
+
   // The IPv4 checksum is sent inverted, a computed zero as all ones. The
-  // trailer is sent inverted.
-  assign sum_en = old_step || new_step_r || trailer_step;
+  // trailer is sent inverted, and swapped back at an odd lane.
+  assign sum_en = fold_low || fold_high || field_step || new_step_r || origin_first ||
+      origin_second || trailer_first || trailer_second;
 
   always_comb begin
-    sum_nxt = inverted;
-    if (old_step || (new_step_r && is_ipv6)) sum_nxt = total;
-    else if (new_step_r && total_ones) sum_nxt = '1;
+    sum_nxt = total;
+    if (new_step_r && is_ipv4) sum_nxt = total_ones ? '1 : ~total;
+    if (new_step_r && special) sum_nxt = '0;
+    if (trailer_second_r) sum_nxt = lane_r[0] ? swap_word(~total) : ~total;
   end
 
-  // A scheduled write is dropped as soon as R5 leaves the frame data, so a
-  // trailer beyond the frame end never lands in the next frame. Every step
-  // and write sees data words of one frame, since a start word is never data.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      new_step_r <= 1'b0;
-      write_r    <= 1'b0;
-      split_r    <= 1'b0;
-    end else begin
-      new_step_r <= new_next;
-      write_r    <= i_out_data && ((new_step_r && is_ipv4) || trailer_step || split_r);
-      split_r    <= trailer_step && trailer_split;
-    end
-  end
-
-  // The sum is a data bank. It is read only at the steps after the field
-  // step of a frame, which loads it first.
+  // The sum is a data bank. Every frame loads it at its first fold step.
   agr_bank #(
       .WIDTH(WORD_W)
   ) u_sum_bank (
@@ -393,6 +413,21 @@ module agr_csum
       .i_d    (sum_nxt),
       .o_q    (sum_r)
   );
+
+  // ==========================================================================
+  // Writes
+  // ==========================================================================
+  // A scheduled write is dropped as soon as R5 leaves the frame data, so a
+  // trailer beyond the frame end never lands in the next frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+      split_r <= 1'b0;
+    end else begin
+      write_r <= i_out_data && ((new_step_r && is_ipv4) || trailer_second || split_r);
+      split_r <= trailer_second && lane_r == 3'd7;
+    end
+  end
 
   assign o_csum_write = write_r && i_out_data && !i_cancel;
   assign o_csum_value = sum_r;
@@ -406,63 +441,32 @@ module agr_csum
   default disable iff (!i_rst_n);
 
   // the checksum or trailer word leaves while the value is written
-  assert property (o_csum_write |->
-      {1'b0, i_out_widx} == trailer_widx || {1'b0, i_out_widx} == trailer_next_widx);
+  assert property (o_csum_write |-> {1'b0, i_out_widx} == trailer_widx ||
+                   {1'b0, i_out_widx} == trailer_widx + pos_t'(1));
   assert property (o_csum_write && is_ipv4 |-> {1'b0, i_out_widx} == trailer_widx);
 
   // a write is never carried past the end of its frame
   assert property (write_r && !i_out_data |=> !write_r && !o_csum_write);
 
   // the enables kept a cycle match the current ones at every step
-  assert property (field_step || origin_step || new_step_r || trailer_step |->
-      corr_en_r == i_corr_en && flags_clr_r == i_flags_clr && origin_en_r == i_origin_en);
+  assert property (field_step || new_step_r || origin_first || origin_second || trailer_first ||
+                   trailer_second |->
+                   corr_en_r == i_corr_en && flags_clr_r == i_flags_clr &&
+                   origin_en_r == i_origin_en && is_ipv4 == desc_ipv4 && is_ipv6 == desc_ipv6 &&
+                   upper_r == i_desc.ptp_off[2] && lane_r == i_desc.csum_off[2:0]);
 
-  // The steps picked a cycle ahead are the steps of the descriptor and
-  // enables in this cycle.
-  logic desc_leaving;
-
-  assign desc_leaving = desc_active && i_out_data && !i_out_sof;
-
-  assert property (field_step == (desc_leaving && line_first_widx == corr_last_widx));
-  assert property (origin_step == (desc_leaving && desc_ipv6 && line_first_widx == origin_last_widx));
-  assert property (trailer_step == (desc_leaving && desc_ipv6 &&
-      {1'b0, i_out_widx} + pos_t'(TRAILER_LEAD) == trailer_widx));
-  assert property (field_step || origin_step || new_step_r || trailer_step |->
-      is_ipv4 == desc_ipv4 && is_ipv6 == desc_ipv6);
-  assert property (field_step |-> key_slot == i_desc.ptp_off[2:1] - slot_t'(1));
-  assert property (origin_step |-> key_slot == i_desc.ptp_off[2:1] + slot_t'(PTP_ORIGIN / 2));
-
-  // the early lane copy matches the descriptor at the trailer
-  assert property (trailer_step |-> trailer_lane_r == i_desc.csum_off[2:0]);
+  // one step a cycle
+  assert property ($onehot0({fold_low, fold_high, field_step, new_step_r, origin_first,
+                             origin_second || trailer_first, trailer_second}));
 
   assert property (total_ones == (total == '1));
-
-  // one step a cycle, each once a frame, and a picked step never meets another
-  assert property ($onehot0({field_step, origin_step, new_step_r, trailer_step}));
-  assert property ($onehot0({field_pick, origin_pick, new_step_r, trailer_pick}));
-  assert property (field_step |=> !field_step ##1 !field_step);
-  assert property (trailer_step |=> !trailer_step);
-
-  // enables and descriptor hold from the old sum to the write
-  assert property (field_step |=> $stable(
-      i_corr_en
-  ) && $stable(
-      i_flags_clr
-  ) && $stable(
-      i_origin_en
-  ) && $stable(
-      i_desc.csum_off
-  ) && $stable(
-      i_desc.ptp_off
-  ));
-  assert property (origin_step |=> $stable(i_corr_en) && $stable(i_origin_en));
 
   // the IPv4 checksum sits just ahead of the PTP header
   assert property (field_step && is_ipv4 |->
       i_desc.csum_off == loff_t'(i_desc.ptp_off) - loff_t'(2));
 
   // fields sit on even offsets from the UDP header
-  assert property (field_step |-> !i_desc.ptp_off[0]);
+  assert property (field_step |-> i_desc.ptp_off[1:0] == 2'b10);
 `endif
 
 endmodule

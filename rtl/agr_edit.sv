@@ -43,6 +43,12 @@ module agr_edit
     output logic                        o_flags_clr,
     output logic                        o_origin_en,
     output logic                        o_cancel,
+    output asym_t                       o_asym,
+    output logic                        o_add_plus,
+    output logic                        o_add_sub,
+    output logic                        o_add_asym,
+    output logic           [       1:0] o_corr_wraps,
+    output logic                        o_corr_old_ones,
     input  logic                        i_csum_write,
     input  logic           [      15:0] i_csum_value,
     // FCS unit
@@ -539,10 +545,16 @@ module agr_edit
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_carry;
-  assign unused_carry = block_carry[BLOCKS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Carries that leave bit 63 count the wraps past 2^64, which the
+  // checksum unit takes away from the folded terms.
+  logic [1:0] level_wraps;
+
+  assign level_wraps[0] = (old_corr[CORR_W-1] & term_time[CORR_W-1]) |
+      (old_corr[CORR_W-1] & term_hint[CORR_W-1]) | (term_time[CORR_W-1] & term_hint[CORR_W-1]);
+  assign level_wraps[1] = (sum_1[CORR_W-1] & carry_1[CORR_W-1]) |
+      (sum_1[CORR_W-1] & term_asym[CORR_W-1]) | (carry_1[CORR_W-1] & term_asym[CORR_W-1]);
+  assign o_corr_wraps = 2'(level_wraps[0]) + 2'(level_wraps[1]) + 2'(block_carry[BLOCKS]);
+  assign o_corr_old_ones = &old_corr;
 
 
   // ==========================================================================
@@ -713,6 +725,10 @@ module agr_edit
   end
 
   assign o_corr_en   = corr_en;
+  assign o_asym      = asym_r;
+  assign o_add_plus  = add_plus_r;
+  assign o_add_sub   = add_sub_r;
+  assign o_add_asym  = add_asym_r;
   assign o_flags_clr = insert_en && lead_desc.two_step;
   assign o_origin_en = insert_en;
   // Without frame byte 63 no field is placed, so the checksum unit is

@@ -215,6 +215,12 @@ module agr_path
   logic                     flags_clr;
   logic                     origin_en;
   logic                     cancel;
+  asym_t                    asym;
+  logic                     add_plus;
+  logic                     add_sub;
+  logic                     add_asym;
+  logic        [       1:0] corr_wraps;
+  logic                     corr_old_ones;
   logic                     csum_write;
   logic        [      15:0] csum_value;
   gmii_word_t               edit_word;
@@ -261,6 +267,12 @@ module agr_path
       .o_flags_clr      (flags_clr),
       .o_origin_en      (origin_en),
       .o_cancel         (cancel),
+      .o_asym           (asym),
+      .o_add_plus       (add_plus),
+      .o_add_sub        (add_sub),
+      .o_add_asym       (add_asym),
+      .o_corr_wraps     (corr_wraps),
+      .o_corr_old_ones  (corr_old_ones),
       .i_csum_write     (csum_write),
       .i_csum_value     (csum_value),
       .o_edit           (edit_word),
@@ -283,22 +295,32 @@ module agr_path
   // ==========================================================================
   // Checksum and FCS
   // ==========================================================================
-  agr_csum u_csum (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_line      (line[5:1]),
-      .i_out_widx  (out_widx),
-      .i_out_data  (out_data),
-      .i_out_sof   (out_sof),
-      .i_desc      (csum_desc),
-      .i_corr_en   (corr_en),
-      .i_corr_new  (corr_held),
-      .i_flags_clr (flags_clr),
-      .i_origin_en (origin_en),
-      .i_origin_new(tod_op),
-      .i_cancel    (cancel),
-      .o_csum_write(csum_write),
-      .o_csum_value(csum_value)
+  agr_csum #(
+      .INGRESS(INGRESS)
+  ) u_csum (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_r3_data      (line[3].data),
+      .i_out_widx     (out_widx),
+      .i_out_data     (out_data),
+      .i_out_sof      (out_sof),
+      .i_desc         (csum_desc),
+      .i_corr_en      (corr_en),
+      .i_flags_clr    (flags_clr),
+      .i_origin_en    (origin_en),
+      .i_cancel       (cancel),
+      .i_operand      (operand),
+      .i_hint         (hint_term),
+      .i_asym         (asym),
+      .i_add_plus     (add_plus),
+      .i_add_sub      (add_sub),
+      .i_add_asym     (add_asym),
+      .i_corr_wraps   (corr_wraps),
+      .i_corr_old_ones(corr_old_ones),
+      .i_corr_new     (corr_held),
+      .i_origin_new   (tod_op),
+      .o_csum_write   (csum_write),
+      .o_csum_value   (csum_value)
   );
 
   agr_fcs u_fcs (

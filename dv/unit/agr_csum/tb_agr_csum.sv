@@ -37,22 +37,31 @@ module tb_agr_csum;
     int          start_word;
     int          start_lane;
     logic        ipv6;
-    bytes_t      edited;
     int          ip_offset;
     int          udp_offset;
     int          trailer_offset;
-    logic [15:0] trailer_seen;
     frame_desc_t desc;
-    logic        corr_en;
-    logic        flags_clr;
-    logic        origin_en;
     logic        cancel;
-    corr_t       corr_new;
     tod_ns_t     origin_new;
     int          ready_word;
-    logic        expect_write;
-    logic [15:0] expect_value;
-    int          writes;
+    corr_t       corr_old;
+    // per direction, egress first
+    logic        corr_en      [2];
+    logic        flags_clr    [2];
+    logic        origin_en    [2];
+    logic        add_plus     [2];
+    logic        add_sub      [2];
+    logic        add_asym     [2];
+    corr_t       operand      [2];
+    hint_t       hint         [2];
+    asym_t       asym         [2];
+    logic [1:0]  wraps        [2];
+    corr_t       corr_new     [2];
+    bytes_t      edits        [2];
+    logic        expect_write [2];
+    logic [15:0] expect_value [2];
+    logic [15:0] seen         [2];
+    int          writes       [2];
   } frame_t;
 
   // ==========================================================================
@@ -65,32 +74,52 @@ module tb_agr_csum;
   logic               out_data;
   logic               out_sof;
   frame_desc_t        desc;
-  logic               corr_en;
-  corr_t              corr_new;
-  logic               flags_clr;
-  logic               origin_en;
-  tod_ns_t            origin_new;
   logic               cancel;
-  logic               csum_write;
-  logic        [15:0] csum_value;
+  tod_ns_t            origin_new;
+  logic               corr_en      [2];
+  logic               flags_clr    [2];
+  logic               origin_en    [2];
+  corr_t              operand      [2];
+  hint_t              hint         [2];
+  asym_t              asym         [2];
+  logic               add_plus     [2];
+  logic               add_sub      [2];
+  logic               add_asym     [2];
+  logic        [ 1:0] corr_wraps   [2];
+  logic               corr_old_ones[2];
+  corr_t              corr_new     [2];
+  logic               csum_write   [2];
+  logic        [15:0] csum_value   [2];
 
-  agr_csum dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_line      (line),
-      .i_out_widx  (out_widx),
-      .i_out_data  (out_data),
-      .i_out_sof   (out_sof),
-      .i_desc      (desc),
-      .i_corr_en   (corr_en),
-      .i_corr_new  (corr_new),
-      .i_flags_clr (flags_clr),
-      .i_origin_en (origin_en),
-      .i_origin_new(origin_new),
-      .i_cancel    (cancel),
-      .o_csum_write(csum_write),
-      .o_csum_value(csum_value)
-  );
+  for (genvar unit = 0; unit < 2; unit++) begin : g_unit
+    agr_csum #(
+        .INGRESS(unit == 1)
+    ) dut (
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .i_r3_data      (line[3].data),
+        .i_out_widx     (out_widx),
+        .i_out_data     (out_data),
+        .i_out_sof      (out_sof),
+        .i_desc         (desc),
+        .i_corr_en      (corr_en[unit]),
+        .i_flags_clr    (flags_clr[unit]),
+        .i_origin_en    (origin_en[unit]),
+        .i_cancel       (cancel),
+        .i_operand      (operand[unit]),
+        .i_hint         (hint[unit]),
+        .i_asym         (asym[unit]),
+        .i_add_plus     (add_plus[unit]),
+        .i_add_sub      (add_sub[unit]),
+        .i_add_asym     (add_asym[unit]),
+        .i_corr_wraps   (corr_wraps[unit]),
+        .i_corr_old_ones(corr_old_ones[unit]),
+        .i_corr_new     (corr_new[unit]),
+        .i_origin_new   (origin_new),
+        .o_csum_write   (csum_write[unit]),
+        .o_csum_value   (csum_value[unit])
+    );
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -155,6 +184,7 @@ module tb_agr_csum;
   int           trailer_origin_word;
   int           trailer_padded;
   int           trailer_beyond;
+  int           trailer_kept;
 
   function automatic void push_byte(bit ctrl, byte unsigned value);
     stream_ctrl.push_back(ctrl);
@@ -171,7 +201,6 @@ module tb_agr_csum;
     bytes_t        data;
     case_e         kind;
     int            vlans;
-    int            shift;
     int            ihl;
     int            ip_offset;
     int            udp_offset;
@@ -192,13 +221,11 @@ module tb_agr_csum;
     if (pick(0, 9) < 6) kind = CASE_NORMAL;
     else kind = case_e'(pick(1, 3));
     vlans = pick(0, 2);
-    if (pick(0, 4) == 0) shift = 2;
-    else shift = 0;
     if (pick(0, 2) == 0) ihl = pick(6, 15);
     else ihl = 5;
     if (kind == CASE_RESULT_ZERO) pad = 2 * pick(1, PAD_MAX / 2);
     else pad = pick(0, PAD_MAX);
-    ip_offset  = ETH_HEADER + VLAN_BYTES * vlans + shift;
+    ip_offset  = ETH_HEADER + VLAN_BYTES * vlans;
     udp_offset = ip_offset + 4 * ihl;
     ptp_offset = udp_offset + UDP_HEADER;
     udp_length = UDP_HEADER + PTP_MIN_LENGTH + pad;
@@ -213,9 +240,6 @@ module tb_agr_csum;
     end
     data.push_back(ETH_IPV4[15:8]);
     data.push_back(ETH_IPV4[7:0]);
-
-    // two bytes of shim move the checksum to lanes 2 and 6, which IPv4 alone never reaches
-    repeat (shift) data.push_back(8'(next_random()));
 
     // IPv4 header with options
     data.push_back(8'h40 | 8'(ihl));
@@ -237,24 +261,31 @@ module tb_agr_csum;
     data.push_back(8'(udp_length));
     repeat (2) data.push_back(8'h00);
 
-    // PTP header, old originTimestamp zero when it is inserted
-    frame.corr_en   = pick(0, 3) != 0;
-    frame.flags_clr = pick(0, 1) == 1;
-    frame.origin_en = pick(0, 1) == 1;
-    frame.cancel    = pick(0, 9) == 0;
+    // PTP header, old originTimestamp zero when it is inserted, and now and
+    // then a correctionField of all ones
+    frame.origin_en[0] = pick(0, 1) == 1;
+    frame.flags_clr[1] = 1'b0;
+    frame.origin_en[1] = 1'b0;
+    frame.cancel       = pick(0, 9) == 0;
     data.push_back(8'(pick(0, 3)));
     data.push_back(8'h02);
     data.push_back(8'(PTP_MIN_LENGTH >> 8));
     data.push_back(8'(PTP_MIN_LENGTH));
     repeat (PTP_ORIGIN - PTP_DOMAIN) data.push_back(8'(next_random()));
+    if (pick(0, 7) == 0) begin
+      for (int index = 0; index < PTP_CORR_BYTES; index++) data[ptp_offset+PTP_CORR+index] = 8'hFF;
+    end
     for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
-      if (frame.origin_en) data.push_back(8'h00);
+      if (frame.origin_en[0]) data.push_back(8'h00);
       else data.push_back(8'(next_random()));
     end
     repeat (pad) data.push_back(8'(next_random()));
 
     // new field values
-    frame.corr_new = {next_random(), next_random()};
+    // an insert clears twoStepFlag, which the editor reports when it is set
+    frame.flags_clr[0] = frame.origin_en[0] && data[ptp_offset+PTP_FLAGS][TWO_STEP_BIT];
+    frame.corr_old = get_corr(data, ptp_offset);
+    for (int unit = 0; unit < 2; unit++) plan_add(frame, unit, pick(0, 15) == 0);
     frame.origin_new.sec = {16'(next_random()), next_random()};
     frame.origin_new.nsec = nsec_t'(next_random() % 32'(NSEC_PER_SEC));
 
@@ -263,7 +294,7 @@ module tb_agr_csum;
       bytes_t edited;
       data[ptp_offset+PTP_MIN_LENGTH] = 8'h00;
       data[ptp_offset+PTP_MIN_LENGTH+1] = 8'h00;
-      edited = apply_edits(data, frame, ptp_offset);
+      edited = apply_edits(data, frame, 0, ptp_offset);
       fill = ~udp_sum(edited, ip_offset, udp_offset);
       data[ptp_offset+PTP_MIN_LENGTH] = fill[15:8];
       data[ptp_offset+PTP_MIN_LENGTH+1] = fill[7:0];
@@ -285,17 +316,20 @@ module tb_agr_csum;
     // new values are ready from the cycle after the last correction byte is in R1
     frame.ready_word = frame.start_word + 1 + (ptp_offset + PTP_CORR + PTP_CORR_BYTES - 1 + line_base) / 8 - 3;
 
-    frame.expect_write = frame.desc.cls == CLASS_IPV4 && !frame.desc.csum_zero && !frame.cancel &&
-        (frame.corr_en || frame.flags_clr || frame.origin_en);
-    frame.expect_value = udp_checksum(apply_edits(data, frame, ptp_offset), ip_offset, udp_offset);
-    if (kind == CASE_RESULT_ZERO && frame.expect_value != 16'hFFFF) begin
+    for (int unit = 0; unit < 2; unit++) begin
+      frame.expect_write[unit] = frame.desc.cls == CLASS_IPV4 && !frame.desc.csum_zero &&
+          !frame.cancel && (frame.corr_en[unit] || frame.flags_clr[unit] || frame.origin_en[unit]);
+      frame.edits[unit] = apply_edits(data, frame, unit, ptp_offset);
+      frame.expect_value[unit] = udp_checksum(frame.edits[unit], ip_offset, udp_offset);
+      frame.writes[unit] = 0;
+    end
+    if (kind == CASE_RESULT_ZERO && frame.expect_value[0] != 16'hFFFF) begin
       $fatal(1, "fill word did not steer the checksum to zero");
     end
-    frame.writes = 0;
-    frame.ipv6   = 1'b0;
+    frame.ipv6 = 1'b0;
     frames.push_back(frame);
 
-    if (frame.expect_write) csum_lanes[frame.desc.csum_off[2:0]]++;
+    if (frame.expect_write[0]) csum_lanes[frame.desc.csum_off[2:0]]++;
     vlan_seen[vlans]++;
     start_seen[frame.start_lane/4]++;
     case_seen[kind]++;
@@ -310,18 +344,66 @@ module tb_agr_csum;
     push_byte(1'b1, CH_TERM);
   endfunction
 
-  function automatic bytes_t apply_edits(bytes_t data, frame_t frame, int ptp_offset);
+  // ==========================================================================
+  // Correction add
+  // ==========================================================================
+  // Action and operands of one direction. The new correctionField and the
+  // wraps past 2^64 follow from the terms that the editor adds: the operand
+  // (and on egress the hint) or their complements, the asymmetry or its
+  // complement on egress, and one carry for each complement.
+  function automatic void plan_add(ref frame_t frame, input int unit, input bit zero_after);
+    logic [127:0] total;
+    logic [127:0] others;
+    corr_t        time_term;
+    corr_t        hint_term;
+    corr_t        asym_term;
+    int           op;
+    frame.corr_en[unit]  = zero_after || pick(0, 3) != 0;
+    op = zero_after ? pick(1, 2) : pick(0, 2);
+    frame.add_plus[unit] = frame.corr_en[unit] && op == 2;
+    frame.add_sub[unit]  = frame.corr_en[unit] && op == 1;
+    frame.add_asym[unit] = frame.corr_en[unit] && (op == 0 || pick(0, 1) == 1);
+    frame.operand[unit]  = pick(0, 15) == 0 ? '0 : {next_random(), next_random()};
+    frame.hint[unit]     = unit == 1 || pick(0, 15) == 0 ? '0 : next_random();
+    frame.asym[unit]     = asym_t'(next_random());
+
+    hint_term = '0;
+    asym_term = '0;
+    if (unit == 0) hint_term = frame.add_sub[unit] ? ~corr_t'(frame.hint[unit]) :
+        frame.add_plus[unit] ? corr_t'(frame.hint[unit]) : '0;
+    if (frame.add_asym[unit]) begin
+      asym_term = corr_t'(longint'(frame.asym[unit]));
+      if (unit == 0) asym_term = ~asym_term;
+    end
+    others = 128'(frame.corr_old) + 128'(hint_term) + 128'(asym_term) +
+        128'(frame.add_sub[unit]) + 128'(unit == 0 && frame.add_sub[unit]) +
+        128'(unit == 0 && frame.add_asym[unit]);
+
+    // an operand that takes the sum to a multiple of 2^64
+    if (zero_after) begin
+      frame.operand[unit] = frame.add_plus[unit] ? corr_t'(-others) : corr_t'(others - 1);
+    end
+
+    time_term = frame.add_sub[unit] ? ~frame.operand[unit] :
+        frame.add_plus[unit] ? frame.operand[unit] : '0;
+    total = others + 128'(time_term);
+    frame.corr_new[unit] = total[63:0];
+    frame.wraps[unit] = total[65:64];
+    if (zero_after && frame.corr_new[unit] != '0) $fatal(1, "operand did not clear correctionField");
+  endfunction
+
+  function automatic bytes_t apply_edits(bytes_t data, frame_t frame, int unit, int ptp_offset);
     bytes_t edited;
     logic [79:0] origin;
     edited = data;
     origin = {frame.origin_new.sec, 2'b00, frame.origin_new.nsec};
-    if (frame.flags_clr) edited[ptp_offset+PTP_FLAGS] &= ~(8'(1) << TWO_STEP_BIT);
-    if (frame.corr_en) begin
+    if (frame.flags_clr[unit]) edited[ptp_offset+PTP_FLAGS] &= ~(8'(1) << TWO_STEP_BIT);
+    if (frame.corr_en[unit]) begin
       for (int index = 0; index < PTP_CORR_BYTES; index++) begin
-        edited[ptp_offset+PTP_CORR+index] = frame.corr_new[63-8*index-:8];
+        edited[ptp_offset+PTP_CORR+index] = frame.corr_new[unit][63-8*index-:8];
       end
     end
-    if (frame.origin_en) begin
+    if (frame.origin_en[unit]) begin
       for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
         edited[ptp_offset+PTP_ORIGIN+index] = origin[79-8*index-:8];
       end
@@ -361,6 +443,14 @@ module tb_agr_csum;
     return {data[offset], data[offset+1]};
   endfunction
 
+  function automatic corr_t get_corr(bytes_t data, int ptp_offset);
+    corr_t value;
+    for (int index = 0; index < PTP_CORR_BYTES; index++) begin
+      value = {value[55:0], data[ptp_offset+PTP_CORR+index]};
+    end
+    return value;
+  endfunction
+
   // Trailer from the field words: ~(~trailer + sum(~old) + sum(new)), each field word swapped at
   // an odd trailer offset. The sum is zero only when every term is zero, otherwise 1 to 0xFFFF.
   function automatic void field_terms(ref logic [15:0] terms[$], input bytes_t data,
@@ -376,17 +466,19 @@ module tb_agr_csum;
   endfunction
 
   function automatic logic [15:0] trailer_reference(bytes_t data, bytes_t edited, frame_t frame,
-                                                    int ptp_offset);
+                                                    int unit, int ptp_offset);
     logic [15:0] terms [$];
     logic [63:0] total;
     bit          odd;
     odd = ((frame.trailer_offset - frame.udp_offset) % 2) != 0;
     terms.push_back(~get_word(data, frame.trailer_offset));
-    if (frame.flags_clr || frame.origin_en) begin
+    if (frame.flags_clr[unit] || frame.origin_en[unit]) begin
       field_terms(terms, data, edited, ptp_offset + PTP_FLAGS, 2, odd);
     end
-    if (frame.corr_en) field_terms(terms, data, edited, ptp_offset + PTP_CORR, PTP_CORR_BYTES, odd);
-    if (frame.origin_en) begin
+    if (frame.corr_en[unit]) begin
+      field_terms(terms, data, edited, ptp_offset + PTP_CORR, PTP_CORR_BYTES, odd);
+    end
+    if (frame.origin_en[unit]) begin
       field_terms(terms, data, edited, ptp_offset + PTP_ORIGIN, PTP_ORIGIN_BYTES, odd);
     end
     total = 0;
@@ -416,6 +508,7 @@ module tb_agr_csum;
     logic   [15:0] csum_old;
     logic   [ 7:0] next_header;
     logic          beyond;
+    logic          zero_pair;
     int            keep;
 
     // gap, then a start in lane 0 or lane 4
@@ -481,11 +574,15 @@ module tb_agr_csum;
     data.push_back(8'(udp_length));
     repeat (2) data.push_back(8'h00);
 
-    // PTP message with a real old originTimestamp, gap, trailer, Ethernet padding
-    frame.corr_en   = pick(0, 3) != 0;
-    frame.flags_clr = pick(0, 1) == 1;
-    frame.origin_en = pick(0, 1) == 1;
-    frame.cancel    = pick(0, 9) == 0;
+    // PTP message with a real old originTimestamp, gap, trailer, Ethernet
+    // padding. Some frames take a correctionField of all ones to zero with a
+    // trailer of 0xFFFF and no insert, the one case in which the reference
+    // keeps the trailer at 0xFFFF.
+    zero_pair = kind == CASE_IPV6 && pick(0, 7) == 0;
+    frame.origin_en[0] = !zero_pair && pick(0, 1) == 1;
+    frame.flags_clr[1] = 1'b0;
+    frame.origin_en[1] = 1'b0;
+    frame.cancel       = pick(0, 9) == 0;
     data.push_back(8'(pick(0, 3)));
     data.push_back(8'h02);
     data.push_back(8'(message_length >> 8));
@@ -493,8 +590,16 @@ module tb_agr_csum;
     repeat (message_length - PTP_DOMAIN) data.push_back(8'(next_random()));
     repeat (udp_length - UDP_HEADER - message_length) data.push_back(8'(next_random()));
     repeat (eth_pad) data.push_back(8'(next_random()));
+    if (zero_pair) begin
+      for (int index = 0; index < PTP_CORR_BYTES; index++) data[ptp_offset+PTP_CORR+index] = 8'hFF;
+      data[frame.trailer_offset]   = 8'hFF;
+      data[frame.trailer_offset+1] = 8'hFF;
+    end
 
-    frame.corr_new = {next_random(), next_random()};
+    // an insert clears twoStepFlag, which the editor reports when it is set
+    frame.flags_clr[0] = frame.origin_en[0] && data[ptp_offset+PTP_FLAGS][TWO_STEP_BIT];
+    frame.corr_old = get_corr(data, ptp_offset);
+    for (int unit = 0; unit < 2; unit++) plan_add(frame, unit, zero_pair);
     frame.origin_new.sec = {16'(next_random()), next_random()};
     frame.origin_new.nsec = nsec_t'(next_random() % 32'(NSEC_PER_SEC));
 
@@ -516,30 +621,35 @@ module tb_agr_csum;
     // length says otherwise. Nothing is written, in this frame or the next.
     beyond = kind == CASE_IPV6 && pick(0, 7) == 0;
 
-    frame.expect_write = frame.desc.trailer && !frame.cancel && !beyond &&
-        (frame.corr_en || frame.flags_clr || frame.origin_en);
-    frame.edited = apply_edits(data, frame, ptp_offset);
-    frame.expect_value = trailer_reference(data, frame.edited, frame, ptp_offset);
-    frame.trailer_seen = get_word(data, frame.trailer_offset);
-    frame.writes = 0;
+    for (int unit = 0; unit < 2; unit++) begin
+      frame.expect_write[unit] = frame.desc.trailer && !frame.cancel && !beyond &&
+          (frame.corr_en[unit] || frame.flags_clr[unit] || frame.origin_en[unit]);
+      frame.edits[unit] = apply_edits(data, frame, unit, ptp_offset);
+      frame.expect_value[unit] = trailer_reference(data, frame.edits[unit], frame, unit, ptp_offset);
+      frame.seen[unit] = get_word(data, frame.trailer_offset);
+      frame.writes[unit] = 0;
+      if (zero_pair && frame.expect_write[unit] && frame.expect_value[unit] == 16'hFFFF) begin
+        trailer_kept++;
+      end
+    end
     frames.push_back(frame);
 
     if (beyond) begin
       keep = 8 * ((frame.trailer_offset + line_base) / 8 - 1) + pick(0, 7) - FCS_BYTES - line_base;
       while (data.size() > keep) void'(data.pop_back());
-      if (frame.corr_en || frame.flags_clr || frame.origin_en) trailer_beyond++;
+      if (frame.corr_en[0] || frame.flags_clr[0] || frame.origin_en[0]) trailer_beyond++;
     end
 
     // coverage
     trailer_loff = frame.trailer_offset + line_base;
     origin_last_loff = ptp_offset + PTP_ORIGIN + PTP_ORIGIN_BYTES - 1 + line_base;
     fcs_loff = data.size() + line_base;
-    if (frame.expect_write) begin
+    if (frame.expect_write[0]) begin
       trailer_lanes[trailer_loff%8]++;
       vlan6_seen[vlans]++;
       ext_seen[2*int'(hop_units>=0)+int'(dest_units>=0)]++;
       if ((trailer_loff + 1) / 8 == fcs_loff / 8) trailer_fcs_word++;
-      if (trailer_loff / 8 == origin_last_loff / 8 && frame.origin_en) trailer_origin_word++;
+      if (trailer_loff / 8 == origin_last_loff / 8 && frame.origin_en[0]) trailer_origin_word++;
       if (eth_pad > 0) trailer_padded++;
     end
     start_seen[frame.start_lane/4]++;
@@ -579,6 +689,7 @@ module tb_agr_csum;
   int         trailer_first;
   int         trailer_second;
   int         expect_writes;
+  int         fold_word;
   int         ipv6_checked;
   gmii_word_t word_now;
 
@@ -590,6 +701,7 @@ module tb_agr_csum;
     trailer_origin_word = 0;
     trailer_padded = 0;
     trailer_beyond = 0;
+    trailer_kept = 0;
     ipv6_checked = 0;
 
     // reference self-check on the example of RFC 1071
@@ -609,12 +721,22 @@ module tb_agr_csum;
     out_data   = 1'b0;
     out_sof    = 1'b0;
     desc       = '0;
-    corr_en    = 1'b0;
-    corr_new   = '0;
-    flags_clr  = 1'b0;
-    origin_en  = 1'b0;
     origin_new = '0;
     cancel     = 1'b0;
+    for (int unit = 0; unit < 2; unit++) begin
+      corr_en[unit]       = 1'b0;
+      flags_clr[unit]     = 1'b0;
+      origin_en[unit]     = 1'b0;
+      operand[unit]       = '0;
+      hint[unit]          = '0;
+      asym[unit]          = '0;
+      add_plus[unit]      = 1'b0;
+      add_sub[unit]       = 1'b0;
+      add_asym[unit]      = 1'b0;
+      corr_wraps[unit]    = '0;
+      corr_old_ones[unit] = 1'b0;
+      corr_new[unit]      = '0;
+    end
     current    = -1;
     term_word  = -1;
     repeat (4) @(posedge clk);
@@ -646,98 +768,125 @@ module tb_agr_csum;
         end
       end
 
-      // leaving frame: descriptor, enables, new values once ready
+      // Leaving frame: descriptor and enables, the operand and hint in their
+      // fold cycles (start in R7 and R8 on egress, R5 and R6 on ingress), the
+      // results of the add in its cycle, new values once ready. Every other
+      // cycle sees random values.
+      for (int unit = 0; unit < 2; unit++) begin
+        operand[unit]       = {next_random(), next_random()};
+        hint[unit]          = next_random();
+        corr_wraps[unit]    = 2'(next_random());
+        corr_old_ones[unit] = 1'(next_random());
+        corr_new[unit]      = {next_random(), next_random()};
+      end
+      origin_new = tod_ns_t'({next_random(), next_random(), next_random()});
       if (current >= 0) begin
-        desc      = frames[current].desc;
-        corr_en   = frames[current].corr_en;
-        flags_clr = frames[current].flags_clr;
-        origin_en = frames[current].origin_en;
-        cancel    = frames[current].cancel;
-        if (word >= frames[current].ready_word) begin
-          corr_new   = frames[current].corr_new;
-          origin_new = frames[current].origin_new;
-        end else begin
-          corr_new   = {next_random(), next_random()};
-          origin_new = tod_ns_t'({next_random(), next_random(), next_random()});
+        desc   = frames[current].desc;
+        cancel = frames[current].cancel;
+        for (int unit = 0; unit < 2; unit++) begin
+          fold_word = frames[current].start_word + (unit == 0 ? 2 : 0);
+          corr_en[unit]   = frames[current].corr_en[unit];
+          flags_clr[unit] = frames[current].flags_clr[unit];
+          origin_en[unit] = frames[current].origin_en[unit];
+          add_plus[unit]  = frames[current].add_plus[unit];
+          add_sub[unit]   = frames[current].add_sub[unit];
+          add_asym[unit]  = frames[current].add_asym[unit];
+          asym[unit]      = frames[current].asym[unit];
+          if (word == fold_word || word == fold_word + 1) operand[unit] = frames[current].operand[unit];
+          if (word == fold_word + 1) hint[unit] = frames[current].hint[unit];
+          if (word == frames[current].ready_word - 1) begin
+            corr_wraps[unit]    = frames[current].wraps[unit];
+            corr_old_ones[unit] = frames[current].corr_old == '1;
+          end
+          if (word >= frames[current].ready_word) corr_new[unit] = frames[current].corr_new[unit];
         end
+        if (word >= frames[current].ready_word) origin_new = frames[current].origin_new;
       end
 
       #2;
-      if (csum_write) begin
-        if (current < 0 || !frames[current].expect_write) begin
-          if (errors < MAX_REPORTS)
-            $error("word %0d: checksum written in a frame without edits", word);
-          errors++;
-        end else if (frames[current].ipv6) begin
-          // the trailer may span two words, its first byte in the first
-          trailer_first  = int'(frames[current].desc.csum_off[LOFF_W-1:3]);
-          trailer_second = (int'(frames[current].desc.csum_off) + 1) / 8;
-          frames[current].writes++;
-          if (out_data && int'(out_widx) == trailer_first) begin
-            frames[current].trailer_seen[15:8] = csum_value[15:8];
-          end
-          if (out_data && int'(out_widx) == trailer_second) begin
-            frames[current].trailer_seen[7:0] = csum_value[7:0];
-          end
-          if (!out_data || !(int'(out_widx) inside {trailer_first, trailer_second}) ||
-              csum_value != frames[current].expect_value) begin
-            if (errors < MAX_REPORTS) begin
-              $error("frame %0d: trailer %04x at word index %0d, expected %04x at %0d", current,
-                     csum_value, out_widx, frames[current].expect_value, trailer_first);
-            end
+      for (int unit = 0; unit < 2; unit++) begin
+        if (csum_write[unit]) begin
+          if (current < 0 || !frames[current].expect_write[unit]) begin
+            if (errors < MAX_REPORTS)
+              $error("unit %0d word %0d: checksum written in a frame without edits", unit, word);
             errors++;
-          end
-        end else begin
-          frames[current].writes++;
-          if (!out_data || int'(out_widx) != int'(frames[current].desc.csum_off[LOFF_W-1:3]) ||
-              csum_value != frames[current].expect_value) begin
-            if (errors < MAX_REPORTS) begin
-              $error("frame %0d: checksum %04x at word index %0d, expected %04x at %0d", current,
-                     csum_value, out_widx, frames[current].expect_value,
-                     frames[current].desc.csum_off >> 3);
+          end else if (frames[current].ipv6) begin
+            // the trailer may span two words, its first byte in the first
+            trailer_first  = int'(frames[current].desc.csum_off[LOFF_W-1:3]);
+            trailer_second = (int'(frames[current].desc.csum_off) + 1) / 8;
+            frames[current].writes[unit]++;
+            if (out_data && int'(out_widx) == trailer_first) begin
+              frames[current].seen[unit][15:8] = csum_value[unit][15:8];
             end
-            errors++;
+            if (out_data && int'(out_widx) == trailer_second) begin
+              frames[current].seen[unit][7:0] = csum_value[unit][7:0];
+            end
+            if (!out_data || !(int'(out_widx) inside {trailer_first, trailer_second}) ||
+                csum_value[unit] != frames[current].expect_value[unit]) begin
+              if (errors < MAX_REPORTS) begin
+                $error("unit %0d frame %0d: trailer %04x at word index %0d, expected %04x at %0d",
+                       unit, current, csum_value[unit], out_widx,
+                       frames[current].expect_value[unit], trailer_first);
+              end
+              errors++;
+            end
+          end else begin
+            frames[current].writes[unit]++;
+            if (!out_data || int'(out_widx) != int'(frames[current].desc.csum_off[LOFF_W-1:3]) ||
+                csum_value[unit] != frames[current].expect_value[unit]) begin
+              if (errors < MAX_REPORTS) begin
+                $error("unit %0d frame %0d: checksum %04x at word index %0d, expected %04x at %0d",
+                       unit, current, csum_value[unit], out_widx,
+                       frames[current].expect_value[unit], frames[current].desc.csum_off >> 3);
+              end
+              errors++;
+            end
           end
         end
       end
     end
 
     foreach (frames[index]) begin
-      expect_writes = int'(frames[index].expect_write);
-      if (frames[index].ipv6 && frames[index].desc.csum_off[2:0] == 3'd7) expect_writes *= 2;
-      if (frames[index].writes != expect_writes) begin
-        if (errors < MAX_REPORTS) begin
-          $error("frame %0d: %0d checksum writes, expected %0d", index, frames[index].writes,
-                 expect_writes);
+      for (int unit = 0; unit < 2; unit++) begin
+        expect_writes = int'(frames[index].expect_write[unit]);
+        if (frames[index].ipv6 && frames[index].desc.csum_off[2:0] == 3'd7) expect_writes *= 2;
+        if (frames[index].writes[unit] != expect_writes) begin
+          if (errors < MAX_REPORTS) begin
+            $error("unit %0d frame %0d: %0d checksum writes, expected %0d", unit, index,
+                   frames[index].writes[unit], expect_writes);
+          end
+          errors++;
         end
-        errors++;
       end
     end
 
     // every IPv6 frame with a written trailer checks against the checksum it carries
     foreach (frames[index]) begin
-      if (frames[index].ipv6 && frames[index].expect_write) begin
-        bytes_t        final_data;
-        logic   [15:0] carried;
-        logic   [15:0] computed;
-        final_data = frames[index].edited;
-        final_data[frames[index].trailer_offset] = frames[index].trailer_seen[15:8];
-        final_data[frames[index].trailer_offset+1] = frames[index].trailer_seen[7:0];
-        carried = get_word(final_data, frames[index].udp_offset + UDP_CSUM);
-        computed = udp6_checksum(final_data, frames[index].ip_offset, frames[index].udp_offset);
-        ipv6_checked++;
-        if (computed != carried) begin
-          if (errors < MAX_REPORTS) begin
-            $error("frame %0d: UDP/IPv6 checksum %04x after the edit, the frame carries %04x",
-                   index, computed, carried);
+      for (int unit = 0; unit < 2; unit++) begin
+        if (frames[index].ipv6 && frames[index].expect_write[unit]) begin
+          bytes_t        final_data;
+          logic   [15:0] carried;
+          logic   [15:0] computed;
+          final_data = frames[index].edits[unit];
+          final_data[frames[index].trailer_offset] = frames[index].seen[unit][15:8];
+          final_data[frames[index].trailer_offset+1] = frames[index].seen[unit][7:0];
+          carried = get_word(final_data, frames[index].udp_offset + UDP_CSUM);
+          computed = udp6_checksum(final_data, frames[index].ip_offset, frames[index].udp_offset);
+          ipv6_checked++;
+          if (computed != carried) begin
+            if (errors < MAX_REPORTS) begin
+              $error("unit %0d frame %0d: UDP/IPv6 checksum %04x after the edit, the frame carries %04x",
+                     unit, index, computed, carried);
+            end
+            errors++;
           end
-          errors++;
         end
       end
     end
 
     // coverage of the layouts and cases
-    for (int lane = 0; lane < LANES; lane += 2) begin
+    // every header is a multiple of four bytes, so the checksum starts in lane 0 or 4
+    for (int lane = 0; lane < LANES; lane += 4) begin
       if (csum_lanes[lane] == 0) begin
         $error("no checksum written in lane %0d", lane);
         errors++;
@@ -763,6 +912,10 @@ module tb_agr_csum;
     if (ipv6_checked == 0) errors++;
     if (trailer_beyond == 0) begin
       $error("no frame ended ahead of its trailer");
+      errors++;
+    end
+    if (trailer_kept == 0) begin
+      $error("no trailer kept at 0xFFFF");
       errors++;
     end
 
