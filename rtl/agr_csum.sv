@@ -8,7 +8,7 @@ module agr_csum
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic  [DATA_W-1:0] i_r3_data,
+    input  logic  [DATA_W-1:0] i_r3_inverted,
     input  widx_t              i_out_widx,
     input  logic               i_out_data,
     input  logic               i_out_sof,
@@ -23,7 +23,7 @@ module agr_csum
     // terms of the correction add
     input  corr_t              i_operand,
     input  hint_t              i_hint,
-    input  asym_t              i_asym,
+    input  asym_t              i_asym_term,
     input  logic               i_add_plus,
     input  logic               i_add_sub,
     input  logic               i_add_asym,
@@ -44,7 +44,6 @@ module agr_csum
   localparam int TERMS = SLOTS + 1;
   localparam int POS_W = WIDX_W + 1;
   localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
-  localparam int CORR_LAST = PTP_CORR + PTP_CORR_BYTES - 1;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [POS_W-1:0] pos_t;
@@ -183,10 +182,11 @@ module agr_csum
   // steer the terms in the same cycle. The field step is the cycle of the
   // correction add (last correctionField byte in R1), the new step follows
   // it. The origin steps take the old originTimestamp (IPv6 insert) and the
-  // trailer steps the old trailer, each as its word passes R3.
+  // trailer steps the old trailer, each as its word passes R3. The header
+  // starts at lane 2 or 6, so correctionField ends two words after the
+  // header word and originTimestamp starts four or five words after it.
   pos_t  r3_widx;
-  pos_t  corr_last_widx;
-  pos_t  origin_widx;
+  pos_t  head_widx;
   pos_t  trailer_widx;
   logic  ahead;
   logic  field_pick;
@@ -204,8 +204,7 @@ module agr_csum
   logic  [2:0] lane_r;
 
   assign r3_widx        = {1'b0, i_out_widx} + pos_t'(2);
-  assign corr_last_widx = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(CORR_LAST) >> 3);
-  assign origin_widx    = pos_t'((POS_W + 3)'(i_desc.ptp_off) + (POS_W + 3)'(PTP_ORIGIN) >> 3);
+  assign head_widx      = pos_t'(i_desc.ptp_off[7:3]);
   assign trailer_widx   = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
   assign ahead          = desc_active && i_out_data && !i_out_sof;
 
@@ -218,8 +217,9 @@ module agr_csum
       origin_second_r  <= 1'b0;
       trailer_second_r <= 1'b0;
     end else begin
-      field_pick       <= ahead && r3_widx + pos_t'(3) == corr_last_widx;
-      origin_pick      <= ahead && desc_ipv6 && i_origin_en && r3_widx + pos_t'(1) == origin_widx;
+      field_pick       <= ahead && {1'b0, i_out_widx} + pos_t'(3) == head_widx;
+      origin_pick      <= ahead && desc_ipv6 && i_origin_en &&
+          {1'b0, i_out_widx} == head_widx + pos_t'(i_desc.ptp_off[2]) + pos_t'(1);
       trailer_pick     <= ahead && desc_ipv6 && r3_widx + pos_t'(1) == trailer_widx;
       new_step_r       <= field_step;
       origin_second_r  <= origin_first;
@@ -244,7 +244,7 @@ module agr_csum
   // ==========================================================================
   // Old words
   // ==========================================================================
-  // Old words are read from R3 by byte. The IPv4 checksum starts at lane 0 or
+  // Old words are read inverted from R3 by byte. The IPv4 checksum starts at lane 0 or
   // 4, originTimestamp at lane 4 or 0 of its first word. A trailer at an odd
   // lane is taken byte-swapped, since its bytes lie in two slots. A trailer
   // right behind the message shares the last originTimestamp word, and both
@@ -260,7 +260,7 @@ module agr_csum
     if (trailer_pick) old_bytes = old_bytes | lanes_t'(8'h03 << lane_r);
     if (trailer_second_r && lane_r == 3'd7) old_bytes = 8'h01;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      old_line[slot] = ~slot_word(i_r3_data, slot) &
+      old_line[slot] = slot_word(i_r3_inverted, slot) &
           {{BYTE_W{old_bytes[2*slot]}}, {BYTE_W{old_bytes[2*slot+1]}}};
     end
   end
@@ -297,8 +297,8 @@ module agr_csum
   assign operand_half = fold_low ? i_operand[HALF_OP_W-1:0] : i_operand[CORR_W-1:HALF_OP_W];
   assign asym_on      = corr_en_r && i_add_asym;
   assign hint_on      = !INGRESS && fold_high;
-  assign asym_low     = word_t'(i_asym);
-  assign asym_high    = {{(2 * WORD_W - ASYM_W) {i_asym[ASYM_W-1]}}, i_asym[ASYM_W-1:WORD_W]};
+  assign asym_low     = word_t'(i_asym_term);
+  assign asym_high    = {{(2 * WORD_W - ASYM_W) {i_asym_term[ASYM_W-1]}}, i_asym_term[ASYM_W-1:WORD_W]};
 
   // carry-ins of the add: one per inverted term
   always_comb begin
@@ -344,8 +344,8 @@ module agr_csum
       terms[3] = terms[3] | i_hint[WORD_W+:WORD_W];
     end
     if (field_pick && asym_on) begin
-      terms[3] = terms[3] | (INGRESS ? asym_low : ~asym_low);
-      terms[SLOTS] = INGRESS ? asym_high : ~asym_high;
+      terms[3] = terms[3] | asym_low;
+      terms[SLOTS] = asym_high;
     end
     if (new_step_r && origin_en_r) begin
       for (int index = 0; index < TERMS; index++) begin
@@ -378,8 +378,7 @@ module agr_csum
   assign level4 = ones_csa(level3.sum, level3.carry, sum_term);
   assign total = ones_add(level4.sum, level4.carry);
 
-  // all ones exactly when the pair is complementary or all ones
-  assign total_ones = &(level4.sum ^ level4.carry) || (&level4.sum && &level4.carry);
+  assign total_ones = &total;
 
   // Reference sums add ~m + m' for every edited word and give zero only when
   // each of those terms is zero. With no insert this is a correctionField
@@ -458,8 +457,6 @@ module agr_csum
   // one step a cycle
   assert property ($onehot0({fold_low, fold_high, field_step, new_step_r, origin_first,
                              origin_second || trailer_first, trailer_second}));
-
-  assert property (total_ones == (total == '1));
 
   // the IPv4 checksum sits just ahead of the PTP header
   assert property (field_step && is_ipv4 |->

@@ -43,7 +43,7 @@ module agr_edit
     output logic                        o_flags_clr,
     output logic                        o_origin_en,
     output logic                        o_cancel,
-    output asym_t                       o_asym,
+    output asym_t                       o_asym_term,
     output logic                        o_add_plus,
     output logic                        o_add_sub,
     output logic                        o_add_asym,
@@ -725,7 +725,7 @@ module agr_edit
   end
 
   assign o_corr_en   = corr_en;
-  assign o_asym      = asym_r;
+  assign o_asym_term = INGRESS ? asym_r : ~asym_r;
   assign o_add_plus  = add_plus_r;
   assign o_add_sub   = add_sub_r;
   assign o_add_asym  = add_asym_r;

@@ -215,7 +215,7 @@ module agr_path
   logic                     flags_clr;
   logic                     origin_en;
   logic                     cancel;
-  asym_t                    asym;
+  asym_t                    asym_term;
   logic                     add_plus;
   logic                     add_sub;
   logic                     add_asym;
@@ -267,7 +267,7 @@ module agr_path
       .o_flags_clr      (flags_clr),
       .o_origin_en      (origin_en),
       .o_cancel         (cancel),
-      .o_asym           (asym),
+      .o_asym_term      (asym_term),
       .o_add_plus       (add_plus),
       .o_add_sub        (add_sub),
       .o_add_asym       (add_asym),
@@ -300,7 +300,7 @@ module agr_path
   ) u_csum (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_r3_data      (line[3].data),
+      .i_r3_inverted  (~line[3].data),
       .i_out_widx     (out_widx),
       .i_out_data     (out_data),
       .i_out_sof      (out_sof),
@@ -311,7 +311,7 @@ module agr_path
       .i_cancel       (cancel),
       .i_operand      (operand),
       .i_hint         (hint_term),
-      .i_asym         (asym),
+      .i_asym_term    (asym_term),
       .i_add_plus     (add_plus),
       .i_add_sub      (add_sub),
       .i_add_asym     (add_asym),

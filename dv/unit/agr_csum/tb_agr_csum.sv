@@ -97,7 +97,7 @@ module tb_agr_csum;
     ) dut (
         .i_clk          (clk),
         .i_rst_n        (rst_n),
-        .i_r3_data      (line[3].data),
+        .i_r3_inverted  (~line[3].data),
         .i_out_widx     (out_widx),
         .i_out_data     (out_data),
         .i_out_sof      (out_sof),
@@ -108,7 +108,7 @@ module tb_agr_csum;
         .i_cancel       (cancel),
         .i_operand      (operand[unit]),
         .i_hint         (hint[unit]),
-        .i_asym         (asym[unit]),
+        .i_asym_term    (unit == 1 ? asym[unit] : ~asym[unit]),
         .i_add_plus     (add_plus[unit]),
         .i_add_sub      (add_sub[unit]),
         .i_add_asym     (add_asym[unit]),
