@@ -22,7 +22,6 @@ module agr_csum
     input  logic               i_cancel,
     // terms of the correction add
     input  corr_t              i_operand,
-    input  hint_t              i_hint,
     input  asym_t              i_asym_term,
     input  logic               i_add_plus,
     input  logic               i_add_sub,
@@ -41,7 +40,6 @@ module agr_csum
   localparam int WORD_W = 16;
   localparam int BYTE_W = 8;
   localparam int SLOTS = DATA_W / WORD_W;
-  localparam int TERMS = SLOTS + 1;
   localparam int POS_W = WIDX_W + 1;
   localparam int ORIGIN_W = PTP_ORIGIN_BYTES * BYTE_W;
 
@@ -142,26 +140,14 @@ module agr_csum
   // ==========================================================================
   // Schedule
   // ==========================================================================
-  // The operand and hint are folded into the sum in two steps after the
-  // start, before any field of the frame reaches R1. On egress they are
-  // complete in the second and third cycle after the sample (start in R6),
-  // on ingress long before the start reaches R5.
-  logic fold_low;
-  logic fold_high;
+  // The four operand words are folded into the sum in one step, before any
+  // field of the frame reaches R1. The egress operand takes its hint in the
+  // cycle after the sample (start in R6), so it is complete with the start in
+  // R8. The ingress operand is complete long before its start reaches R5.
+  logic fold;
 
   if (INGRESS) begin : g_fold_ingress
-    logic sof_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        sof_r <= 1'b0;
-      end else begin
-        sof_r <= i_out_sof;
-      end
-    end
-
-    assign fold_low  = i_out_sof;
-    assign fold_high = sof_r && !fold_low;
+    assign fold = i_out_sof;
   end else begin : g_fold_egress
     logic [2:0] sof_line_r;
 
@@ -173,8 +159,7 @@ module agr_csum
       end
     end
 
-    assign fold_low  = sof_line_r[1];
-    assign fold_high = sof_line_r[2] && !fold_low;
+    assign fold = sof_line_r[2];
   end
 
   // The field steps are picked on the data word ahead and kept, since the
@@ -268,100 +253,93 @@ module agr_csum
   // ==========================================================================
   // Terms
   // ==========================================================================
-  // The correctionField delta is the fold of the add's terms less the
-  // number of times the add wrapped past 2^64, since 2^64 is 1 modulo
-  // 2^16-1. The unsigned time operand (and on egress the hint) is folded
-  // first and takes its sign at the field step, a subtract adding the
-  // complement and one carry for each inverted term.
-  localparam int HALF_OP_W = CORR_W / 2;
+  // The correctionField delta is the fold of the operand and the asymmetry
+  // that the editor adds, less the number of times the add wrapped past
+  // 2^64, since 2^64 is 1 modulo 2^16-1. The operand fold takes its sign at
+  // the field step, where a subtract adds its complement. The carry-ins of
+  // the complemented terms, the wraps and the flags delta of an insert join
+  // as one word at the new step. The new originTimestamp words are spread
+  // over both steps: an insert adds no operand, so its first word takes the
+  // place of the sum at the field step, and its second the slot that the
+  // IPv4 checksum leaves free.
+  localparam int ORIGIN_WORDS = ORIGIN_W / WORD_W;
 
-  logic  [ORIGIN_W-1:0] origin_bits;
-  logic  [HALF_OP_W-1:0] operand_half;
-  word_t                 asym_low;
-  word_t                 asym_high;
-  word_t                 carry_ins;
-  word_t                 fixed_term;
-  word_t                 sum_term;
-  word_t [   TERMS-1:0] terms;
-  logic                  asym_on;
-  logic                  hint_on;
-  logic                  [1:0] wraps_r;
-  word_t                 sum_r;
+  word_t [ORIGIN_WORDS-1:0] origin_words;
+  word_t                    asym_low;
+  word_t                    asym_high;
+  word_t                    carry_ins;
+  word_t                    flags_term;
+  word_t                    fixed_term;
+  word_t                    sum_term;
+  word_t [       SLOTS-1:0] terms;
+  logic                     asym_on;
+  logic                     origin_on;
+  logic  [             1:0] wraps_r;
+  word_t                    sum_r;
 
   // the wraps of the add are kept for the new step
   always_ff @(posedge i_clk) begin
     if (field_step) wraps_r <= i_corr_wraps;
   end
 
-  assign origin_bits  = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
-  assign operand_half = fold_low ? i_operand[HALF_OP_W-1:0] : i_operand[CORR_W-1:HALF_OP_W];
+  assign origin_words = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
+  assign origin_on    = !INGRESS && origin_en_r;
   assign asym_on      = corr_en_r && i_add_asym;
-  assign hint_on      = !INGRESS && fold_high;
   assign asym_low     = word_t'(i_asym_term);
   assign asym_high    = {{(2 * WORD_W - ASYM_W) {i_asym_term[ASYM_W-1]}}, i_asym_term[ASYM_W-1:WORD_W]};
 
-  // carry-ins of the add: one per inverted term
+  // one carry-in per complemented term, and the wraps as ~k
   always_comb begin
     carry_ins = '0;
-    if (corr_en_r) begin
-      carry_ins = word_t'(i_add_sub) + word_t'(!INGRESS && i_add_sub) +
-          word_t'(!INGRESS && i_add_asym);
-    end
-  end
-
-  // the flags delta and carry-ins at the field step, the wraps at the new step
-  always_comb begin
-    fixed_term = '0;
-    if (field_pick) begin
-      fixed_term = carry_ins;
-      if (origin_en_r) begin
-        fixed_term = ones_add(flags_clr_r ? FLAGS_CLEAR : FLAGS_KEEP, carry_ins);
-      end
-    end
-    if (new_step_r && corr_en_r) fixed_term = ~word_t'(wraps_r);
+    flags_term = '0;
+    if (corr_en_r) carry_ins = word_t'(i_add_sub) + word_t'(!INGRESS && i_add_asym);
+    if (origin_on) flags_term = flags_clr_r ? FLAGS_CLEAR : FLAGS_KEEP;
+    fixed_term = ones_add(flags_term, carry_ins);
+    if (corr_en_r) fixed_term = ones_add(fixed_term, ~word_t'(wraps_r));
   end
 
   always_comb begin
     sum_term = '0;
-    if (fold_high || new_step_r || origin_pick || origin_second_r || trailer_pick ||
-        trailer_second_r) begin
+    if (new_step_r || origin_pick || origin_second_r || trailer_pick || trailer_second_r) begin
       sum_term = sum_r;
     end
     if (field_pick && corr_en_r) begin
       sum_term = (sum_r & {WORD_W{i_add_plus}}) | (~sum_r & {WORD_W{i_add_sub}});
     end
+    if (field_pick && origin_on) sum_term = sum_term | origin_words[4];
   end
 
   always_comb begin
-    terms = '0;
-    for (int slot = 0; slot < SLOTS; slot++) terms[slot] = old_line[slot];
-    if (fold_low || fold_high) begin
-      terms[0] = terms[0] | operand_half[0+:WORD_W];
-      terms[1] = terms[1] | operand_half[WORD_W+:WORD_W];
-    end
-    if (hint_on) begin
-      terms[2] = terms[2] | i_hint[0+:WORD_W];
-      terms[3] = terms[3] | i_hint[WORD_W+:WORD_W];
+    terms = old_line;
+    if (fold) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        terms[slot] = terms[slot] | i_operand[WORD_W*slot+:WORD_W];
+      end
     end
     if (field_pick && asym_on) begin
-      terms[3] = terms[3] | asym_low;
-      terms[SLOTS] = asym_high;
+      terms[1] = terms[1] | asym_low;
+      terms[3] = terms[3] | asym_high;
     end
-    if (new_step_r && origin_en_r) begin
-      for (int index = 0; index < TERMS; index++) begin
-        terms[index] = terms[index] | origin_bits[WORD_W*index+:WORD_W];
+    if (field_pick && origin_on) begin
+      if (upper_r) terms[0] = terms[0] | origin_words[3];
+      else terms[2] = terms[2] | origin_words[3];
+    end
+    if (new_step_r) begin
+      if (origin_on) begin
+        terms[0] = terms[0] | origin_words[2];
+        terms[1] = terms[1] | origin_words[1];
+        terms[2] = terms[2] | origin_words[0];
       end
+      terms[3] = terms[3] | fixed_term;
     end
   end
 
   // ==========================================================================
   // Shared sum
   // ==========================================================================
-  pair_t level1_a;
-  pair_t level1_b;
+  pair_t level1;
   pair_t level2;
   pair_t level3;
-  pair_t level4;
   word_t total;
   logic  total_ones;
   word_t sum_nxt;
@@ -371,12 +349,10 @@ module agr_csum
   logic  split_r;
   logic  special;
 
-  assign level1_a = ones_csa(terms[0], terms[1], terms[2]);
-  assign level1_b = ones_csa(terms[3], terms[4], fixed_term);
-  assign level2 = ones_csa(level1_a.sum, level1_a.carry, level1_b.sum);
-  assign level3 = ones_csa(level2.sum, level2.carry, level1_b.carry);
-  assign level4 = ones_csa(level3.sum, level3.carry, sum_term);
-  assign total = ones_add(level4.sum, level4.carry);
+  assign level1 = ones_csa(terms[0], terms[1], terms[2]);
+  assign level2 = ones_csa(level1.sum, level1.carry, terms[3]);
+  assign level3 = ones_csa(level2.sum, level2.carry, sum_term);
+  assign total = ones_add(level3.sum, level3.carry);
 
   assign total_ones = &total;
 
@@ -392,8 +368,8 @@ module agr_csum
 
   // The IPv4 checksum is sent inverted, a computed zero as all ones. The
   // trailer is sent inverted, and swapped back at an odd lane.
-  assign sum_en = fold_low || fold_high || field_step || new_step_r || origin_first ||
-      origin_second || trailer_first || trailer_second;
+  assign sum_en = fold || field_step || new_step_r || origin_first || origin_second ||
+      trailer_first || trailer_second;
 
   always_comb begin
     sum_nxt = total;
@@ -402,7 +378,7 @@ module agr_csum
     if (trailer_second_r) sum_nxt = lane_r[0] ? swap_word(~total) : ~total;
   end
 
-  // The sum is a data bank. Every frame loads it at its first fold step.
+  // The sum is a data bank. Every frame loads it at its fold step.
   agr_bank #(
       .WIDTH(WORD_W)
   ) u_sum_bank (
@@ -455,8 +431,11 @@ module agr_csum
                    upper_r == i_desc.ptp_off[2] && lane_r == i_desc.csum_off[2:0]);
 
   // one step a cycle
-  assert property ($onehot0({fold_low, fold_high, field_step, new_step_r, origin_first,
+  assert property ($onehot0({fold, field_step, new_step_r, origin_first,
                              origin_second || trailer_first, trailer_second}));
+
+  // an insert adds no operand, so its first word can take the place of the sum
+  assert property (field_step && origin_en_r |-> !i_add_plus && !i_add_sub);
 
   // the IPv4 checksum sits just ahead of the PTP header
   assert property (field_step && is_ipv4 |->

@@ -32,7 +32,7 @@ module agr_edit
     // operands
     output logic                        o_sample,
     input  corr_t                       i_operand,
-    input  hint_t                       i_hint,
+    input  corr_t                       i_operand_n,
     input  corr_t                       i_corr_held,
     input  tod_ns_t                     i_tod_op,
     output logic                        o_corr_load,
@@ -425,21 +425,16 @@ module agr_edit
   // ==========================================================================
   // Correction add
   // ==========================================================================
-  // Old value, the signed operand, the egress hint and the asymmetry take two
-  // carry-save levels and one add. The +1 of each negated term rides in a
-  // free carry bit. The egress hint is registered a cycle after the sample
-  // and joins here, so the tightest add, at e+2, needs no operand add first.
+  // Old value, the signed operand and the asymmetry take one carry-save
+  // level and one add. The +1 of each negated term rides in a free carry bit.
   logic  [2*DATA_W-1:0] window_l2;
   logic  [2*DATA_W-1:0] window_udp;
   logic  [DATA_W-1:0] old_lanes;
   corr_t              old_corr;
   corr_t              term_time;
-  corr_t              term_hint;
   corr_t              term_asym;
   corr_t              sum_1;
   corr_t              carry_1;
-  corr_t              sum_2;
-  corr_t              carry_2;
   corr_t              corr_sum;
   logic               asym_neg;
 
@@ -483,30 +478,18 @@ module agr_edit
   assign asym_neg = !INGRESS && add_asym_r;
 
   always_comb begin
-    term_time = (i_operand & {CORR_W{add_plus_r}}) | (~i_operand & {CORR_W{add_sub_r}});
-    term_hint = '0;
-    if (!INGRESS) begin
-      term_hint = (CORR_W'(i_hint) & {CORR_W{add_plus_r}}) |
-          (~CORR_W'(i_hint) & {CORR_W{add_sub_r}});
-    end
+    term_time = (i_operand & {CORR_W{add_plus_r}}) | (i_operand_n & {CORR_W{add_sub_r}});
     term_asym = '0;
     if (add_asym_r) begin
       term_asym = {{(CORR_W - ASYM_W) {asym_r[ASYM_W-1]}}, asym_r};
       if (asym_neg) term_asym = ~term_asym;
     end
-    sum_1 = old_corr ^ term_time ^ term_hint;
+    sum_1 = old_corr ^ term_time ^ term_asym;
     carry_1 = {
       (old_corr[CORR_W-2:0] & term_time[CORR_W-2:0]) |
-                (old_corr[CORR_W-2:0] & term_hint[CORR_W-2:0]) |
-                (term_time[CORR_W-2:0] & term_hint[CORR_W-2:0]),
+                (old_corr[CORR_W-2:0] & term_asym[CORR_W-2:0]) |
+                (term_time[CORR_W-2:0] & term_asym[CORR_W-2:0]),
       add_sub_r
-    };
-    sum_2 = sum_1 ^ carry_1 ^ term_asym;
-    carry_2 = {
-      (sum_1[CORR_W-2:0] & carry_1[CORR_W-2:0]) |
-                (sum_1[CORR_W-2:0] & term_asym[CORR_W-2:0]) |
-                (carry_1[CORR_W-2:0] & term_asym[CORR_W-2:0]),
-      asym_neg
     };
   end
 
@@ -520,15 +503,15 @@ module agr_edit
 
   logic [BLOCKS:0] block_carry;
 
-  assign block_carry[0] = add_sub_r && !INGRESS;
+  assign block_carry[0] = asym_neg;
 
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
     (* keep *)logic [BLOCK_W:0] plain;
     logic [BLOCK_W-1:0] part_sum;
     logic [BLOCK_W-1:0] part_carry;
 
-    assign part_sum   = sum_2[BLOCK_W*block+:BLOCK_W];
-    assign part_carry = carry_2[BLOCK_W*block+:BLOCK_W];
+    assign part_sum   = sum_1[BLOCK_W*block+:BLOCK_W];
+    assign part_carry = carry_1[BLOCK_W*block+:BLOCK_W];
 
     if (block == 0) begin : g_first
       assign plain = {1'b0, part_sum} + {1'b0, part_carry} + (BLOCK_W + 1)'(block_carry[0]);
@@ -547,13 +530,11 @@ module agr_edit
 
   // Carries that leave bit 63 count the wraps past 2^64, which the
   // checksum unit takes away from the folded terms.
-  logic [1:0] level_wraps;
+  logic level_wrap;
 
-  assign level_wraps[0] = (old_corr[CORR_W-1] & term_time[CORR_W-1]) |
-      (old_corr[CORR_W-1] & term_hint[CORR_W-1]) | (term_time[CORR_W-1] & term_hint[CORR_W-1]);
-  assign level_wraps[1] = (sum_1[CORR_W-1] & carry_1[CORR_W-1]) |
-      (sum_1[CORR_W-1] & term_asym[CORR_W-1]) | (carry_1[CORR_W-1] & term_asym[CORR_W-1]);
-  assign o_corr_wraps = 2'(level_wraps[0]) + 2'(level_wraps[1]) + 2'(block_carry[BLOCKS]);
+  assign level_wrap = (old_corr[CORR_W-1] & term_time[CORR_W-1]) |
+      (old_corr[CORR_W-1] & term_asym[CORR_W-1]) | (term_time[CORR_W-1] & term_asym[CORR_W-1]);
+  assign o_corr_wraps = 2'(level_wrap) + 2'(block_carry[BLOCKS]);
   assign o_corr_old_ones = &old_corr;
 
 

@@ -178,7 +178,7 @@ module agr_path
   logic    corr_load;
   corr_t   corr_value;
   corr_t   operand;
-  hint_t   hint_term;
+  corr_t   operand_n;
   corr_t   corr_held;
   logic    hand_off;
   logic    ts_older;
@@ -197,7 +197,7 @@ module agr_path
       .i_corr_load (corr_load),
       .i_corr_value(corr_value),
       .o_operand   (operand),
-      .o_hint      (hint_term),
+      .o_operand_n (operand_n),
       .o_corr_held (corr_held),
       .o_tod_op    (tod_op),
       .i_epoch     (i_epoch),
@@ -257,7 +257,7 @@ module agr_path
       .i_time_valid     (i_time_valid),
       .o_sample         (sample),
       .i_operand        (operand),
-      .i_hint           (hint_term),
+      .i_operand_n      (operand_n),
       .i_corr_held      (corr_held),
       .i_tod_op         (tod_op),
       .o_corr_load      (corr_load),
@@ -310,7 +310,6 @@ module agr_path
       .i_origin_en    (origin_en),
       .i_cancel       (cancel),
       .i_operand      (operand),
-      .i_hint         (hint_term),
       .i_asym_term    (asym_term),
       .i_add_plus     (add_plus),
       .i_add_sub      (add_sub),

@@ -16,7 +16,7 @@ module agr_tscalc
     input  logic     i_corr_load,
     input  corr_t    i_corr_value,
     output corr_t    o_operand,
-    output hint_t    o_hint,
+    output corr_t    o_operand_n,
     output corr_t    o_corr_held,
     output tod_ns_t  o_tod_op,
     input  epoch_t   i_epoch,
@@ -59,17 +59,14 @@ module agr_tscalc
   // Ingress takes the hint with its start, egress a cycle later.
   logic hint_step_r;
   logic acc_step_r;
-  logic wrap_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hint_step_r <= 1'b0;
-      acc_step_r  <= 1'b0;
-      wrap_step_r <= 1'b0;
+      acc_step_r <= 1'b0;
     end else begin
       hint_step_r <= i_sample;
-      acc_step_r  <= hint_step_r && !i_sample;
-      wrap_step_r <= acc_step_r && !i_sample;
+      acc_step_r <= hint_step_r && !i_sample;
     end
   end
 
@@ -170,7 +167,6 @@ module agr_tscalc
     );
 
     assign o_corr_held = held_r;
-    assign o_hint      = '0;
     assign o_tod_op    = '0;
 
     // ========================================================================
@@ -196,96 +192,92 @@ module agr_tscalc
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_egress;
-    assign unused_egress = ^{i_tod, acc_step_r, wrap_step_r};
+    assign unused_egress = ^{i_tod, acc_step_r};
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_egress
     // ========================================================================
     // Egress operand
     // ========================================================================
-    // R + L at the sample, complete a cycle later. The hint joins the
-    // correction add, and the register then takes the new correctionField,
-    // since the next sample comes only after the frame has left.
+    // R + L at the sample, and R + L + H a cycle later, when the hint is
+    // valid. The register then takes the new correctionField, since the next
+    // sample comes only after the frame has left.
     //
-    // The hint is registered with no logic ahead of it, because it arrives
-    // from the PCS late in its cycle.
-    hint_t               hint_r;
-    logic                carry_r;
-    half_t               high_carried;
-    logic  [HALF_OP_W:0] latency_low;
+    // The hint arrives late in its cycle, so it meets 16-bit adds only. The
+    // upper quarter and the high half are formed for both carries in, and
+    // the carries pick the results.
+    logic         [HALF_OP_W:0] latency_low;
+    half_t                      sample_high;
+    (* keep *)half_t            sample_high_carried;
+    (* keep *)half_t            high_carried;
+    logic                       quarter_carry;
+    logic                       half_carry;
+    corr_t                      hint_sum;
 
-    assign high_carried = carry_r ? operand_r[CORR_W-1:HALF_OP_W] + 1'b1 :
-        operand_r[CORR_W-1:HALF_OP_W];
+    (* keep *)quarter_sum_t     hint_lower;
+    (* keep *)quarter_sum_t     hint_upper;
+    (* keep *)quarter_sum_t     hint_upper_carried;
 
     assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + (HALF_OP_W + 1)'(i_latency);
+    assign sample_high_carried = i_corr_time[CORR_W-1:HALF_OP_W] + 1'b1;
+    assign sample_high = latency_low[HALF_OP_W] ? sample_high_carried :
+        i_corr_time[CORR_W-1:HALF_OP_W];
+
+    assign hint_lower = quarter_sum_t'(operand_r[QUARTER_W-1:0]) +
+        quarter_sum_t'(i_hint[QUARTER_W-1:0]);
+    assign hint_upper = quarter_sum_t'(operand_r[HALF_OP_W-1:QUARTER_W]) +
+        quarter_sum_t'(i_hint[HALF_OP_W-1:QUARTER_W]);
+    assign hint_upper_carried = quarter_sum_t'(operand_r[HALF_OP_W-1:QUARTER_W]) +
+        quarter_sum_t'(i_hint[HALF_OP_W-1:QUARTER_W]) + 1'b1;
+    assign quarter_carry = hint_lower[QUARTER_W];
+    assign half_carry = quarter_carry ? hint_upper_carried[QUARTER_W] : hint_upper[QUARTER_W];
+    assign high_carried = operand_r[CORR_W-1:HALF_OP_W] + 1'b1;
+    assign hint_sum = {
+      half_carry ? high_carried : operand_r[CORR_W-1:HALF_OP_W],
+      quarter_carry ? hint_upper_carried[QUARTER_W-1:0] : hint_upper[QUARTER_W-1:0],
+      hint_lower[QUARTER_W-1:0]
+    };
 
     agr_bank #(
-        .WIDTH(HINT_W)
-    ) u_hint_bank (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (hint_step_r),
-        .i_d    (i_hint),
-        .o_q    (hint_r)
-    );
-
-    agr_bank #(
-        .WIDTH(EPOCH_W + 1)
+        .WIDTH(EPOCH_W)
     ) u_sample_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_sample),
-        .i_d    ({i_epoch, latency_low[HALF_OP_W]}),
-        .o_q    ({epoch_r, carry_r})
+        .i_d    (i_epoch),
+        .o_q    (epoch_r)
     );
 
     // A sample cancels the hint step of a runt before it. The correction load
     // never meets either, so each source is gated by its own strobe.
-    logic  high_take;
-    logic  low_en;
-    half_t low_d;
-    logic  high_en;
-    half_t high_d;
+    logic  hint_take;
+    logic  operand_en;
+    corr_t operand_d;
 
-    assign low_en = i_sample || i_corr_load;
-    assign low_d     = ({HALF_OP_W{i_sample}} & latency_low[HALF_OP_W-1:0]) |
-        ({HALF_OP_W{i_corr_load}} & i_corr_value[HALF_OP_W-1:0]);
-    assign high_take = hint_step_r && !i_sample;
-    assign high_en = i_sample || hint_step_r || i_corr_load;
-    assign high_d    = ({HALF_OP_W{i_sample}} & i_corr_time[CORR_W-1:HALF_OP_W]) |
-        ({HALF_OP_W{high_take}} & high_carried) |
-        ({HALF_OP_W{i_corr_load}} & i_corr_value[CORR_W-1:HALF_OP_W]);
+    assign hint_take  = hint_step_r && !i_sample;
+    assign operand_en = i_sample || hint_step_r || i_corr_load;
+    assign operand_d  = ({CORR_W{i_sample}} & {sample_high, latency_low[HALF_OP_W-1:0]}) |
+        ({CORR_W{hint_take}} & hint_sum) | ({CORR_W{i_corr_load}} & i_corr_value);
 
     agr_bank #(
-        .WIDTH(HALF_OP_W)
-    ) u_low_bank (
+        .WIDTH(CORR_W)
+    ) u_operand_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (low_en),
-        .i_d    (low_d),
-        .o_q    (operand_r[HALF_OP_W-1:0])
-    );
-
-    agr_bank #(
-        .WIDTH(HALF_OP_W)
-    ) u_high_bank (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (high_en),
-        .i_d    (high_d),
-        .o_q    (operand_r[CORR_W-1:HALF_OP_W])
+        .i_en   (operand_en),
+        .i_d    (operand_d),
+        .o_q    (operand_r)
     );
 
     assign o_corr_held = operand_r;
-    assign o_hint      = hint_r;
     assign o_ts_corr   = '0;
     assign o_ts_epoch  = epoch_r;
 
     // ========================================================================
     // Time-of-day operand
     // ========================================================================
-    // frac + 1/2 ns + L at the sample and H once it is registered give the
-    // carry into the nanoseconds, which then wrap at 10^9 with the sum and
-    // the sum minus 10^9 side by side.
+    // frac + 1/2 ns + L at the sample and H in the next cycle give the carry
+    // into the nanoseconds, which then wrap at 10^9 with the sum and the sum
+    // minus 10^9 side by side.
     sec_t                sec_r;
     nsec_t               nsec_r;
     logic  [ HALF_W-1:0] round_r;
@@ -294,20 +286,20 @@ module agr_tscalc
     logic  [   NSEC_W:0] nsec_wrap;
     logic                second_carry;
 
-    assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(hint_r)) >> FRAC_HI_W);
+    assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(i_hint)) >> FRAC_HI_W);
     assign nsec_sum = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
     assign nsec_wrap = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) + NSEC_MINUS_SEC;
-    assign second_carry = wrap_step_r && !nsec_wrap[NSEC_W];
+    assign second_carry = acc_step_r && !nsec_wrap[NSEC_W];
 
     agr_bank #(
         .WIDTH(HALF_W)
     ) u_round_bank (
-        .i_clk(i_clk),
+        .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en(i_sample || acc_step_r),
+        .i_en   (i_sample || hint_take),
         .i_d    (i_sample ? HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS :
             HALF_W'(round_carry)),
-        .o_q(round_r)
+        .o_q    (round_r)
     );
 
     agr_bank #(
@@ -315,7 +307,7 @@ module agr_tscalc
     ) u_nsec_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample || wrap_step_r),
+        .i_en   (i_sample || acc_step_r),
         .i_d    (i_sample ? i_tod.nsec : second_carry ? nsec_wrap[NSEC_W-1:0] : nsec_sum),
         .o_q    (nsec_r)
     );
@@ -338,7 +330,8 @@ module agr_tscalc
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  assign o_operand = operand_r;
+  assign o_operand   = operand_r;
+  assign o_operand_n = ~operand_r;
 
   // ==========================================================================
   // Assertions
@@ -350,7 +343,7 @@ module agr_tscalc
 
   // one frame in the operand pipeline at a time
   a_one_stage :
-  assert property ($onehot0({hint_step_r, acc_step_r, wrap_step_r}));
+  assert property ($onehot0({hint_step_r, acc_step_r}));
 
   if (!INGRESS) begin : g_egress_checks
     // the shared register is never loaded while the operand is built
@@ -358,7 +351,7 @@ module agr_tscalc
     assert property (i_corr_load |-> !i_sample && !hint_step_r);
 
     a_nsec_range :
-    assert property (wrap_step_r |=> o_tod_op.nsec < NSEC_PER_SEC);
+    assert property (acc_step_r |=> o_tod_op.nsec < NSEC_PER_SEC);
   end
 `endif
 

@@ -53,7 +53,6 @@ module tb_agr_csum;
     logic        add_sub      [2];
     logic        add_asym     [2];
     corr_t       operand      [2];
-    hint_t       hint         [2];
     asym_t       asym         [2];
     logic [1:0]  wraps        [2];
     corr_t       corr_new     [2];
@@ -80,7 +79,6 @@ module tb_agr_csum;
   logic               flags_clr    [2];
   logic               origin_en    [2];
   corr_t              operand      [2];
-  hint_t              hint         [2];
   asym_t              asym         [2];
   logic               add_plus     [2];
   logic               add_sub      [2];
@@ -107,7 +105,6 @@ module tb_agr_csum;
         .i_origin_en    (origin_en[unit]),
         .i_cancel       (cancel),
         .i_operand      (operand[unit]),
-        .i_hint         (hint[unit]),
         .i_asym_term    (unit == 1 ? asym[unit] : ~asym[unit]),
         .i_add_plus     (add_plus[unit]),
         .i_add_sub      (add_sub[unit]),
@@ -285,7 +282,7 @@ module tb_agr_csum;
     // an insert clears twoStepFlag, which the editor reports when it is set
     frame.flags_clr[0] = frame.origin_en[0] && data[ptp_offset+PTP_FLAGS][TWO_STEP_BIT];
     frame.corr_old = get_corr(data, ptp_offset);
-    for (int unit = 0; unit < 2; unit++) plan_add(frame, unit, pick(0, 15) == 0);
+    for (int unit = 0; unit < 2; unit++) plan_add(frame, unit, !frame.origin_en[unit] && pick(0, 15) == 0);
     frame.origin_new.sec = {16'(next_random()), next_random()};
     frame.origin_new.nsec = nsec_t'(next_random() % 32'(NSEC_PER_SEC));
 
@@ -349,34 +346,30 @@ module tb_agr_csum;
   // ==========================================================================
   // Action and operands of one direction. The new correctionField and the
   // wraps past 2^64 follow from the terms that the editor adds: the operand
-  // (and on egress the hint) or their complements, the asymmetry or its
+  // (on egress with its hint) or its complement, the asymmetry or its
   // complement on egress, and one carry for each complement.
   function automatic void plan_add(ref frame_t frame, input int unit, input bit zero_after);
     logic [127:0] total;
     logic [127:0] others;
     corr_t        time_term;
-    corr_t        hint_term;
     corr_t        asym_term;
     int           op;
+    // an insert is an action of its own, which writes correctionField only
+    // for the asymmetry
     frame.corr_en[unit]  = zero_after || pick(0, 3) != 0;
-    op = zero_after ? pick(1, 2) : pick(0, 2);
+    op = zero_after ? pick(1, 2) : frame.origin_en[unit] ? 0 : pick(0, 2);
     frame.add_plus[unit] = frame.corr_en[unit] && op == 2;
     frame.add_sub[unit]  = frame.corr_en[unit] && op == 1;
     frame.add_asym[unit] = frame.corr_en[unit] && (op == 0 || pick(0, 1) == 1);
     frame.operand[unit]  = pick(0, 15) == 0 ? '0 : {next_random(), next_random()};
-    frame.hint[unit]     = unit == 1 || pick(0, 15) == 0 ? '0 : next_random();
     frame.asym[unit]     = asym_t'(next_random());
 
-    hint_term = '0;
     asym_term = '0;
-    if (unit == 0) hint_term = frame.add_sub[unit] ? ~corr_t'(frame.hint[unit]) :
-        frame.add_plus[unit] ? corr_t'(frame.hint[unit]) : '0;
     if (frame.add_asym[unit]) begin
       asym_term = corr_t'(longint'(frame.asym[unit]));
       if (unit == 0) asym_term = ~asym_term;
     end
-    others = 128'(frame.corr_old) + 128'(hint_term) + 128'(asym_term) +
-        128'(frame.add_sub[unit]) + 128'(unit == 0 && frame.add_sub[unit]) +
+    others = 128'(frame.corr_old) + 128'(asym_term) + 128'(frame.add_sub[unit]) +
         128'(unit == 0 && frame.add_asym[unit]);
 
     // an operand that takes the sum to a multiple of 2^64
@@ -728,7 +721,6 @@ module tb_agr_csum;
       flags_clr[unit]     = 1'b0;
       origin_en[unit]     = 1'b0;
       operand[unit]       = '0;
-      hint[unit]          = '0;
       asym[unit]          = '0;
       add_plus[unit]      = 1'b0;
       add_sub[unit]       = 1'b0;
@@ -768,13 +760,12 @@ module tb_agr_csum;
         end
       end
 
-      // Leaving frame: descriptor and enables, the operand and hint in their
-      // fold cycles (start in R7 and R8 on egress, R5 and R6 on ingress), the
-      // results of the add in its cycle, new values once ready. Every other
-      // cycle sees random values.
+      // Leaving frame: descriptor and enables, the operand in its fold cycle
+      // (start in R8 on egress, R5 on ingress), the results of the add in its
+      // cycle, the new originTimestamp from that cycle and the new
+      // correctionField once ready. Every other cycle sees random values.
       for (int unit = 0; unit < 2; unit++) begin
         operand[unit]       = {next_random(), next_random()};
-        hint[unit]          = next_random();
         corr_wraps[unit]    = 2'(next_random());
         corr_old_ones[unit] = 1'(next_random());
         corr_new[unit]      = {next_random(), next_random()};
@@ -784,7 +775,7 @@ module tb_agr_csum;
         desc   = frames[current].desc;
         cancel = frames[current].cancel;
         for (int unit = 0; unit < 2; unit++) begin
-          fold_word = frames[current].start_word + (unit == 0 ? 2 : 0);
+          fold_word = frames[current].start_word + (unit == 0 ? 3 : 0);
           corr_en[unit]   = frames[current].corr_en[unit];
           flags_clr[unit] = frames[current].flags_clr[unit];
           origin_en[unit] = frames[current].origin_en[unit];
@@ -792,15 +783,14 @@ module tb_agr_csum;
           add_sub[unit]   = frames[current].add_sub[unit];
           add_asym[unit]  = frames[current].add_asym[unit];
           asym[unit]      = frames[current].asym[unit];
-          if (word == fold_word || word == fold_word + 1) operand[unit] = frames[current].operand[unit];
-          if (word == fold_word + 1) hint[unit] = frames[current].hint[unit];
+          if (word == fold_word) operand[unit] = frames[current].operand[unit];
           if (word == frames[current].ready_word - 1) begin
             corr_wraps[unit]    = frames[current].wraps[unit];
             corr_old_ones[unit] = frames[current].corr_old == '1;
           end
           if (word >= frames[current].ready_word) corr_new[unit] = frames[current].corr_new[unit];
         end
-        if (word >= frames[current].ready_word) origin_new = frames[current].origin_new;
+        if (word >= frames[current].ready_word - 1) origin_new = frames[current].origin_new;
       end
 
       #2;
