@@ -267,8 +267,6 @@ module agr_csum
   word_t [ORIGIN_WORDS-1:0] origin_words;
   word_t                    asym_low;
   word_t                    asym_high;
-  word_t                    carry_ins;
-  word_t                    flags_term;
   word_t                    fixed_term;
   word_t                    sum_term;
   word_t [       SLOTS-1:0] terms;
@@ -288,15 +286,32 @@ module agr_csum
   assign asym_low     = word_t'(i_asym_term);
   assign asym_high    = {{(2 * WORD_W - ASYM_W) {i_asym_term[ASYM_W-1]}}, i_asym_term[ASYM_W-1:WORD_W]};
 
-  // one carry-in per complemented term, and the wraps as ~k
-  always_comb begin
-    carry_ins = '0;
-    flags_term = '0;
-    if (corr_en_r) carry_ins = word_t'(i_add_sub) + word_t'(!INGRESS && i_add_asym);
-    if (origin_on) flags_term = flags_clr_r ? FLAGS_CLEAR : FLAGS_KEEP;
-    fixed_term = ones_add(flags_term, carry_ins);
-    if (corr_en_r) fixed_term = ones_add(fixed_term, ~word_t'(wraps_r));
-  end
+  // Carry-ins, ~k and the flags delta take few values, so their sum comes
+  // from a table. Index: insert, flags cleared, field written, subtract,
+  // egress asymmetry, wraps.
+  function automatic word_t fixed_value(logic [6:0] index);
+    word_t flags;
+    word_t carries;
+    word_t value;
+    flags   = index[6] ? (index[5] ? FLAGS_CLEAR : FLAGS_KEEP) : '0;
+    carries = index[4] ? word_t'(index[3]) + word_t'(index[2]) : '0;
+    value   = ones_add(flags, carries);
+    if (index[4]) value = ones_add(value, ~word_t'(index[1:0]));
+    return value;
+  endfunction
+
+  typedef word_t [127:0] fixed_table_t;
+
+  function automatic fixed_table_t fixed_table();
+    fixed_table_t table_values;
+    for (int index = 0; index < 128; index++) table_values[index] = fixed_value(7'(index));
+    return table_values;
+  endfunction
+
+  localparam fixed_table_t FIXED_TABLE = fixed_table();
+
+  assign fixed_term = FIXED_TABLE[{origin_on, flags_clr_r, corr_en_r, i_add_sub,
+                                   !INGRESS && i_add_asym, wraps_r}];
 
   always_comb begin
     sum_term = '0;
