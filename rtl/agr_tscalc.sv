@@ -38,17 +38,17 @@ module agr_tscalc
   corr_t  operand_r;
   epoch_t epoch_r;
 
-  // An add into the operand covers its low half and keeps the carry. The
-  // high half takes the carry a cycle later, so no carry runs through 64
-  // bits.
+  // No carry runs through 64 bits. The ingress add covers the low half and
+  // keeps its carries for the high half a cycle later, and the egress adds
+  // form the high half for both carries in and pick one.
   localparam int HALF_OP_W = CORR_W / 2;
   localparam int QUARTER_W = HALF_OP_W / 2;
 
   typedef logic [HALF_OP_W-1:0] half_t;
 
-  // The ingress hint reaches the operand late in the cycle of its start, so
-  // it meets 16-bit adds only: the upper half is built for both carries in
-  // and kept apart from the lower half.
+  // A hint reaches the operand late in its cycle, so it meets 16-bit adds
+  // only: the upper quarter is built for both carries in and kept apart from
+  // the lower one.
   typedef logic [QUARTER_W:0] quarter_sum_t;
 
   // ==========================================================================
@@ -63,10 +63,10 @@ module agr_tscalc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hint_step_r <= 1'b0;
-      acc_step_r <= 1'b0;
+      acc_step_r  <= 1'b0;
     end else begin
       hint_step_r <= i_sample;
-      acc_step_r <= hint_step_r && !i_sample;
+      acc_step_r  <= hint_step_r && !i_sample;
     end
   end
 
@@ -201,10 +201,6 @@ module agr_tscalc
     // R + L at the sample, and R + L + H a cycle later, when the hint is
     // valid. The register then takes the new correctionField, since the next
     // sample comes only after the frame has left.
-    //
-    // The hint arrives late in its cycle, so it meets 16-bit adds only. The
-    // upper quarter and the high half are formed for both carries in, and
-    // the carries pick the results.
     logic         [HALF_OP_W:0] latency_low;
     half_t                      sample_high;
     (* keep *)half_t            sample_high_carried;
