@@ -185,7 +185,7 @@ module agr_path
   logic    corr_load;
   corr_t   corr_value;
   corr_t   operand;
-  hint_t   hint_term;
+  corr_t   operand_n;
   corr_t   corr_held;
   logic    hand_off;
   logic    ts_older;
@@ -204,7 +204,7 @@ module agr_path
       .i_corr_load (corr_load),
       .i_corr_value(corr_value),
       .o_operand   (operand),
-      .o_hint      (hint_term),
+      .o_operand_n (operand_n),
       .o_corr_held (corr_held),
       .o_tod_op    (tod_op),
       .i_epoch     (i_epoch),
@@ -222,6 +222,12 @@ module agr_path
   logic                     flags_clr;
   logic                     origin_en;
   logic                     cancel;
+  asym_t                    asym_term;
+  logic                     add_plus;
+  logic                     add_sub;
+  logic                     add_asym;
+  logic        [       1:0] corr_wraps;
+  logic                     corr_old_ones;
   logic                     csum_write;
   logic        [      15:0] csum_value;
   gmii_word_t               edit_word;
@@ -258,7 +264,7 @@ module agr_path
       .i_time_valid     (i_time_valid),
       .o_sample         (sample),
       .i_operand        (operand),
-      .i_hint           (hint_term),
+      .i_operand_n      (operand_n),
       .i_corr_held      (corr_held),
       .i_tod_op         (tod_op),
       .o_corr_load      (corr_load),
@@ -268,6 +274,12 @@ module agr_path
       .o_flags_clr      (flags_clr),
       .o_origin_en      (origin_en),
       .o_cancel         (cancel),
+      .o_asym_term      (asym_term),
+      .o_add_plus       (add_plus),
+      .o_add_sub        (add_sub),
+      .o_add_asym       (add_asym),
+      .o_corr_wraps     (corr_wraps),
+      .o_corr_old_ones  (corr_old_ones),
       .i_csum_write     (csum_write),
       .i_csum_value     (csum_value),
       .o_edit           (edit_word),
@@ -290,22 +302,31 @@ module agr_path
   // ==========================================================================
   // Checksum and FCS
   // ==========================================================================
-  agr_csum u_csum (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_line      (line[5:1]),
-      .i_out_widx  (out_widx),
-      .i_out_data  (out_data),
-      .i_out_sof   (out_sof),
-      .i_desc      (csum_desc),
-      .i_corr_en   (corr_en),
-      .i_corr_new  (corr_held),
-      .i_flags_clr (flags_clr),
-      .i_origin_en (origin_en),
-      .i_origin_new(tod_op),
-      .i_cancel    (cancel),
-      .o_csum_write(csum_write),
-      .o_csum_value(csum_value)
+  agr_csum #(
+      .INGRESS(INGRESS)
+  ) u_csum (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_r3_inverted  (~line[3].data),
+      .i_out_widx     (out_widx),
+      .i_out_data     (out_data),
+      .i_out_sof      (out_sof),
+      .i_desc         (csum_desc),
+      .i_corr_en      (corr_en),
+      .i_flags_clr    (flags_clr),
+      .i_origin_en    (origin_en),
+      .i_cancel       (cancel),
+      .i_operand      (operand),
+      .i_asym_term    (asym_term),
+      .i_add_plus     (add_plus),
+      .i_add_sub      (add_sub),
+      .i_add_asym     (add_asym),
+      .i_corr_wraps   (corr_wraps),
+      .i_corr_old_ones(corr_old_ones),
+      .i_corr_new     (corr_held),
+      .i_origin_new   (tod_op),
+      .o_csum_write   (csum_write),
+      .o_csum_value   (csum_value)
   );
 
   agr_fcs u_fcs (
