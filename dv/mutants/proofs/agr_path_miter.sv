@@ -121,11 +121,9 @@ module agr_path_miter
       `AGR_TIE(u_edit.add_asym_r)
       `AGR_TIE(u_edit.add_window_r)
       `AGR_TIE(u_csum.sum_r)
-      `AGR_TIE(u_csum.trailer_lane_r)
+      `AGR_TIE(u_csum.lane_r)
       `AGR_TIE(u_fcs.crc_r)
       `AGR_TIE(u_tscalc.operand_r)
-      `AGR_TIE(u_tscalc.carry_r)
-      `AGR_TIE(u_tscalc.hint_r)
       `AGR_TIE(u_tscalc.epoch_r)
     end
   end
