@@ -680,8 +680,11 @@ module agr_phc
   logic [RES_PAD_W-1:0] res_high;
   logic [RES_PAD_W-1:0] res_high_nxt;
   logic [RES_GROUPS-1:0] group_carry;
-  logic [RES_PAD_W-1:0] toggle_mask;
-  logic [RES_GROUPS-1:0] below_ones;
+
+  // The masks are kept as built from the register, because synthesis
+  // otherwise folds the low carry into the front of their AND chains.
+  (* keep *) logic [RES_PAD_W-1:0] toggle_mask;
+  (* keep *) logic [RES_GROUPS-1:0] below_ones;
 
   // The low sum is split at its half, its upper half summed for both carries,
   // so the carry into the high groups passes half the bits. The halves are
