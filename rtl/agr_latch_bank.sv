@@ -11,9 +11,10 @@ module agr_latch_bank #(
     output logic [WIDTH-1:0] o_q
 );
 
-  logic en_r;
-  logic clk_n;
-  logic bank_clk;
+  logic             en_r;
+  logic             clk_n;
+  logic             bank_clk;
+  logic [WIDTH-1:0] bank_word;
 
   // The enable is registered, and the gate on the inverted clock opens the
   // latches in the low phase of the cycle after the enable. They close at the
@@ -40,9 +41,11 @@ module agr_latch_bank #(
 
   always_latch begin
     if (bank_clk) begin
-      o_q = i_d;
+      bank_word = i_d;
     end
   end
+
+  assign o_q = bank_word;
 
   // ==========================================================================
   // Assertions
@@ -52,13 +55,15 @@ module agr_latch_bank #(
   a_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en === 1'b1 |=> $stable(i_d));
 
-  // sampled at the rising edges, the bank changes only two edges after an
-  // enabled cycle, and then to the value of that cycle
+  // Sampled at the rising edges, the bank changes only at the edge that ends
+  // the cycle after an enabled one, and then to the value of that cycle. The
+  // checks start at the second edge, because before the first one the gate
+  // may hold any power-up value.
   a_hold :
-  assert property (@(posedge i_clk) en_r === 1'b0 |=> $stable(o_q));
+  assert property (@(posedge i_clk) ##1 en_r === 1'b0 |-> $stable(o_q));
 
   a_load :
-  assert property (@(posedge i_clk) en_r === 1'b1 |=> o_q === $past(i_d));
+  assert property (@(posedge i_clk) ##1 en_r === 1'b1 |-> o_q === i_d);
 `endif
 
 endmodule

@@ -14,7 +14,7 @@ FORMAL_PROOFS := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_ctrl-ingress_bytes path_fields-egress path_fields-ingress \
                  path_fields-egress_gap path_fields-ingress_gap \
                  tsq-prove tsq-prove_odd tsq-cover bank-data bank-reset ram-depth4 ram-depth3 \
-                 mailbox-prove mailbox-prove_reset4 mailbox-cover
+                 latch_bank-data mailbox-prove mailbox-prove_reset4 mailbox-cover
 
 # the regression's set: the unbounded proofs and the bounded ones at depth 20,
 # apart from the MAX_VLAN 2 control-character data at depth 40, longest first
@@ -28,13 +28,14 @@ FORMAL_CI     := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_fields-ingress_short path_fields-egress_gap_short \
                  path_fields-ingress_gap_short tsq-prove tsq-prove_odd tsq-cover \
                  mailbox-prove_reset4 mailbox-prove mailbox-cover \
-                 bank-data bank-reset ram-depth4 ram-depth3
+                 bank-data bank-reset ram-depth4 ram-depth3 latch_bank-data
 FORMAL_RUNS   := $(addprefix formal-,$(sort $(FORMAL_PROOFS) $(FORMAL_CI)))
 
-# The proofs read flip-flop models of the gated bank (agr_fv_bank_model.sv)
-# and of the latch register file behind agr_ram (agr_fv_ram_model.sv) in
-# place of the RTL. bank.sby and ram.sby prove each model equal to its RTL,
-# latches and clock gates included, with a multi-clock model.
+# The proofs read flip-flop models of the gated bank (agr_fv_bank_model.sv),
+# the latch bank (agr_fv_latch_bank_model.sv) and the latch register file
+# behind agr_ram (agr_fv_ram_model.sv) in place of the RTL. bank.sby,
+# latch_bank.sby and ram.sby prove each model equal to its RTL, latches and
+# clock gates included, with a multi-clock model.
 
 # kind of each proof, as set in its .sby task
 FORMAL_KIND_path_ctrl-egress        := unbounded proof (PDR), MAX_VLAN 0
@@ -66,6 +67,7 @@ FORMAL_KIND_bank-data               := unbounded multi-clock proof (PDR), bank w
 FORMAL_KIND_bank-reset              := unbounded multi-clock proof (PDR), bank with reset
 FORMAL_KIND_ram-depth4              := unbounded multi-clock proof (PDR), 4 rows
 FORMAL_KIND_ram-depth3              := unbounded multi-clock proof (PDR), 3 rows
+FORMAL_KIND_latch_bank-data         := unbounded multi-clock proof (PDR), 2-bit latch bank
 FORMAL_KIND_mailbox-prove           := unbounded multi-clock proof (PDR), core reset of 5 cycles
 FORMAL_KIND_mailbox-prove_reset4    := unbounded multi-clock proof (PDR), core reset of 4 cycles
 FORMAL_KIND_mailbox-cover           := cover, two entries around a reset within 80 steps
