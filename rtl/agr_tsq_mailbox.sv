@@ -104,6 +104,8 @@ module agr_tsq_mailbox
           epoch: i_ts_epoch
       };
 
+  // The path may change its timestamp outputs in the cycle after the valid,
+  // so the receive copy is a register bank.
   agr_bank #(
       .WIDTH($bits(held_t))
   ) u_held (
@@ -125,7 +127,6 @@ module agr_tsq_mailbox
   logic  drop_seen_r;
   logic  load;
   logic  full_r;
-  held_t entry_n_r;
   held_t entry;
 
   // Resets high so that only a real low from the receive side counts as
@@ -176,21 +177,18 @@ module agr_tsq_mailbox
     end
   end
 
-  // The library's flip-flops have an inverted output only, so the core
-  // register holds the entry inverted, which takes the copy from the receive
-  // side and drives the outputs without inverters. The queue reads it only
-  // while full.
-  agr_bank #(
+  // The receive side holds its copy until it sees the acknowledge, at least
+  // two receive edges after the load, so the copy is settled through the
+  // cycle in which these latches are open.
+  agr_latch_bank #(
       .WIDTH($bits(held_t))
   ) u_entry (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (load),
-      .i_d    (~held_r),
-      .o_q    (entry_n_r)
+      .i_d    (held_r),
+      .o_q    (entry)
   );
-
-  assign entry   = ~entry_n_r;
 
   assign o_valid = full_r;
   assign o_drop  = online & (drop_sync != drop_seen_r);
@@ -250,6 +248,14 @@ module agr_tsq_mailbox
   assert property (@(posedge i_clk) disable iff (!i_rst_n) online && load |=> ack_r != ack_past_r);
   a_ack_only_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !load |=> ack_r == ack_past_r);
+  // The receive copy is read across the crossing while the request is open
+  // and in the cycle after the load, when these latches are open.
+  a_held_for_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && req_sync != ack_r |=> $stable(held_r));
+  a_held_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> $stable(held_r));
+  a_entry_written_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !full_r);
   a_entry_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r && !i_take |=> full_r && entry == entry_past_r);
   a_low_after_take :

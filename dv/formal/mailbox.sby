@@ -9,8 +9,8 @@
 # five cycles of each clock and prove_reset4 for four, one cycle less. The cover task
 # reaches a delivered entry, a reset of either side and a tracked entry
 # offered after it and delivered, within 80 steps (each clock cycle takes
-# at least two). Gated banks are read as their flip-flop model, which
-# bank.sby proves equal to the wrapper.
+# at least two). Gated banks and latch banks are read as their flip-flop
+# models, which bank.sby and latch_bank.sby prove equal to the wrappers.
 
 [tasks]
 prove         spec
@@ -30,8 +30,8 @@ prove_reset4: abc pdr
 cover: smtbmc yices
 
 [script]
-spec: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=5 agr_pkg.sv agr_fv_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
-long: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=4 agr_pkg.sv agr_fv_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
+spec: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=5 agr_pkg.sv agr_fv_bank_model.sv agr_fv_latch_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
+long: read_slang -D FORMAL -D SYNTHESIS --top agr_fv_mailbox -G MAX_RUN=2 -G SLIP_GAP=4 -G CORE_RESET_MIN=4 agr_pkg.sv agr_fv_bank_model.sv agr_fv_latch_bank_model.sv agr_sync.sv agr_tsq_mailbox.sv agr_fv_mailbox.sv
 prep -top agr_fv_mailbox
 flatten
 # the harness registers on i_step_clk advance at every formal time step
@@ -41,6 +41,7 @@ formalff -clk2ff @step
 [files]
 ../../rtl/agr_pkg.sv
 agr_fv_bank_model.sv
+agr_fv_latch_bank_model.sv
 ../../rtl/agr_sync.sv
 ../../rtl/agr_tsq_mailbox.sv
 agr_fv_mailbox.sv

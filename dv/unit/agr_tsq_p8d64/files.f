@@ -3,6 +3,7 @@ rtl/agr_pkg.sv
 rtl/agr_sync.sv
 rtl/agr_clock_gate.sv
 rtl/agr_bank.sv
+rtl/agr_latch_bank.sv
 rtl/agr_ram.sv
 rtl/agr_tsq_mailbox.sv
 rtl/agr_tsq.sv
