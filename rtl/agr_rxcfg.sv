@@ -102,7 +102,7 @@ module agr_rxcfg
   };
 
   logic        settings_rst_n;
-  logic        captured;
+  logic        captured_r;
   logic        ready_r;
   logic        valid_r;
   logic        valid;
@@ -123,19 +123,56 @@ module agr_rxcfg
           lock_count: i_tf_cfg.lock_count[15:LOCK_LSB]
       };
 
-  agr_sync_hs #(
-      .WIDTH ($bits(rx_cfg_t)),
-      .STAGES(SYNC_STAGES)
-  ) u_cfg_hs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_data_rst_n(core_rst_n_sync),
-      .i_req       (i_cfg_req),
-      .i_data      (cfg_in),
-      .o_ack       (o_cfg_ack),
-      .o_data      (cfg),
-      .o_captured  (captured)
+  // commit request and acknowledge
+  logic req_sync;
+  logic ack_r;
+  logic load;
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_cfg_req),
+      .o_q    (req_sync)
   );
+
+  assign load = req_sync & ~ack_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= req_sync;
+    end
+  end
+
+  // captured_r is the registered enable of the copy bank, and synthesis
+  // merges the two.
+  always_ff @(posedge i_clk) begin
+    if (!settings_rst_n) begin
+      captured_r <= 1'b0;
+    end else begin
+      captured_r <= load;
+    end
+  end
+
+  // The core holds the shadow from its request until it has seen the
+  // acknowledge, so the copy's data is settled through the cycle after the
+  // load. The copy has no reset and is read only while valid.
+  agr_latch_bank #(
+      .WIDTH($bits(rx_cfg_t))
+  ) u_cfg (
+      .i_clk  (i_clk),
+      .i_rst_n(settings_rst_n),
+      .i_en   (load),
+      .i_d    (cfg_in),
+      .o_q    (cfg)
+  );
+
+  assign o_cfg_ack = ack_r;
 
   always_ff @(posedge i_clk) begin
     if (!hold_rst_n) begin
@@ -152,7 +189,7 @@ module agr_rxcfg
   always_ff @(posedge i_clk) begin
     if (!settings_rst_n) begin
       valid_r <= 1'b0;
-    end else if (captured) begin
+    end else if (captured_r) begin
       valid_r <= 1'b1;
     end
   end
@@ -208,7 +245,18 @@ module agr_rxcfg
   // ==========================================================================
 `ifndef SYNTHESIS
   a_valid_after_capture :
-  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !captured |=> !valid_r);
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !captured_r |=> !valid_r);
+
+  a_ack_follows_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ack_r == $past(req_sync));
+
+  // The copy is written only at a new request, and the core holds the shadow
+  // until it has seen the acknowledge, unless it has raised the invalid
+  // level first.
+  a_copy_once :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) captured_r |-> !load);
+  a_copy_source_held :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) load |=> $stable(cfg_in) || i_cfg_invalid);
 
   a_valid_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
