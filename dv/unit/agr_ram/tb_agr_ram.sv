@@ -30,6 +30,7 @@ module tb_agr_ram;
   int errors[UNITS];
   int checks[UNITS];
   int same_cycle_reads[UNITS];
+  int next_cycle_reads[UNITS];
   bit done[UNITS];
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
@@ -78,6 +79,10 @@ module tb_agr_ram;
     initial begin
       bit               edge_check;
       logic [WIDTH-1:0] edge_expect;
+      bit               last_write;
+      logic [ADDR_W-1:0] last_addr;
+      bit               last_known;
+      logic [WIDTH-1:0] last_old;
       wr_en   = 1'b0;
       wr_addr = '0;
       wr_data = '0;
@@ -86,6 +91,10 @@ module tb_agr_ram;
         edge_check  = written[rd_addr];
         edge_expect = model[rd_addr];
         @(posedge clk);
+        last_write = wr_en;
+        last_addr  = wr_addr;
+        last_known = written[wr_addr];
+        last_old   = model[wr_addr];
         if (wr_en) begin
           model[wr_addr]   = wr_data;
           written[wr_addr] = 1'b1;
@@ -98,13 +107,27 @@ module tb_agr_ram;
         #1;
         if (edge_check) check_word(edge_word, edge_expect, "at the edge");
 
-        // a read of the row being written, in a quarter of the cycles
-        if (pick(0, 3) == 0) rd_addr = wr_addr;
+        // A read of the row being written in a quarter of the cycles, and of
+        // the row written at the last edge in another quarter. That row opens
+        // at the falling edge, so it still shows its old word before it.
+        case (pick(0, 3))
+          0: rd_addr = wr_addr;
+          1: begin
+            if (last_write) begin
+              rd_addr = last_addr;
+              #1;
+              if (last_known) check_word(rd_data, last_old, "before the row opens");
+              next_cycle_reads[unit]++;
+            end
+          end
+          default: ;
+        endcase
 
-        // mid-cycle and just before the next edge
+        // after the falling edge and just before the next rising edge
         @(negedge clk);
+        #1;
         if (written[rd_addr]) check_word(rd_data, model[rd_addr], "mid-cycle");
-        #(HALF_PERIOD - 1);
+        #(HALF_PERIOD - 2);
         if (written[rd_addr]) check_word(rd_data, model[rd_addr], "before the edge");
         if (wr_en && wr_addr == rd_addr && written[rd_addr]) same_cycle_reads[unit]++;
       end
@@ -130,8 +153,12 @@ module tb_agr_ram;
     wait (done[0] && done[1]);
     total = 0;
     for (int unit = 0; unit < UNITS; unit++) begin
-      $display("unit %0d: %0d reads checked, %0d of the row being written", unit, checks[unit],
-               same_cycle_reads[unit]);
+      $display("unit %0d: %0d reads checked, %0d of the row being written, %0d of the row written",
+               unit, checks[unit], same_cycle_reads[unit], next_cycle_reads[unit]);
+      if (next_cycle_reads[unit] == 0) begin
+        $error("unit %0d: no read of a row in the cycle after its write", unit);
+        total++;
+      end
       if (checks[unit] < CYCLES) begin
         $error("unit %0d: only %0d reads checked", unit, checks[unit]);
         total++;
