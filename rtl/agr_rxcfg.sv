@@ -159,18 +159,73 @@ module agr_rxcfg
     end
   end
 
+  // The latency feeds the sample adder of the path and the shifts the
+  // follower's loop, which need the whole cycle, so they are registered. The
+  // rest is held in latches. Both take the copy at the same load, so every
+  // register of this domain sees old and new fields change at the same edge.
+  typedef struct packed {
+    latency_t   latency;
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+  } deep_cfg_t;
+
+  typedef struct packed {
+    asym_t                     asym;
+    action_t [EVENT_TYPES-1:0] actions;
+    logic [LOCK_W-1:0]         lock_bound;
+    logic [LOCK_W-1:0]         lock_count;
+  } shallow_cfg_t;
+
+  deep_cfg_t    deep_in;
+  deep_cfg_t    deep_q;
+  shallow_cfg_t shallow_in;
+  shallow_cfg_t shallow_q;
+
+  assign deep_in = '{
+          latency: cfg_in.path.latency,
+          kp_shift: cfg_in.follow.kp_shift,
+          ki_shift: cfg_in.follow.ki_shift
+      };
+
+  assign shallow_in = '{
+          asym: cfg_in.path.asym,
+          actions: cfg_in.path.actions,
+          lock_bound: cfg_in.follow.lock_bound,
+          lock_count: cfg_in.follow.lock_count
+      };
+
+  agr_bank #(
+      .WIDTH($bits(deep_cfg_t))
+  ) u_cfg_deep (
+      .i_clk  (i_clk),
+      .i_rst_n(settings_rst_n),
+      .i_en   (load),
+      .i_d    (deep_in),
+      .o_q    (deep_q)
+  );
+
   // The core holds the shadow from its request until it has seen the
-  // acknowledge, so the copy's data is settled through the cycle after the
-  // load. The copy has no reset and is read only while valid.
+  // acknowledge, so the data is settled through the cycle after the load.
+  // The copy has no reset and is read only while valid.
   agr_latch_bank #(
-      .WIDTH($bits(rx_cfg_t))
+      .WIDTH($bits(shallow_cfg_t))
   ) u_cfg (
       .i_clk  (i_clk),
       .i_rst_n(settings_rst_n),
       .i_en   (load),
-      .i_d    (cfg_in),
-      .o_q    (cfg)
+      .i_d    (shallow_in),
+      .o_q    (shallow_q)
   );
+
+  always_comb begin
+    cfg.path.latency      = deep_q.latency;
+    cfg.path.asym         = shallow_q.asym;
+    cfg.path.actions      = shallow_q.actions;
+    cfg.follow.kp_shift   = deep_q.kp_shift;
+    cfg.follow.ki_shift   = deep_q.ki_shift;
+    cfg.follow.lock_bound = shallow_q.lock_bound;
+    cfg.follow.lock_count = shallow_q.lock_count;
+  end
 
   assign o_cfg_ack = ack_r;
 
