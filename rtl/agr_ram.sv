@@ -21,18 +21,20 @@ module agr_ram #(
   // ==========================================================================
   logic              wr_en_r;
   logic [ADDR_W-1:0] wr_addr_r;
-  logic [ WIDTH-1:0] wr_data_r;
+  logic [ WIDTH-1:0] wr_data_n_r;
   logic              clk_n;
   logic [ DEPTH-1:0] row_en;
   logic [ DEPTH-1:0] row_clk;
 
   // The port has no reset. After power-up the first cycle may open one row
   // with a drawn word, which is harmless because words are read only after
-  // they were written.
+  // they were written. The library's flip-flops have an inverted output
+  // only, so the data register holds the word inverted and drives the rows
+  // without inverters.
   always_ff @(posedge i_clk) begin
-    wr_en_r   <= i_wr_en;
-    wr_addr_r <= i_wr_addr;
-    wr_data_r <= i_wr_data;
+    wr_en_r     <= i_wr_en;
+    wr_addr_r   <= i_wr_addr;
+    wr_data_n_r <= ~i_wr_data;
   end
 
   always_comb begin
@@ -51,7 +53,7 @@ module agr_ram #(
   // reads at the falling edge, so a read of the row in its write cycle gets
   // the old word in every simulator, and the new word reaches the read port
   // half a cycle after the write edge. Hold at the closing edge rests on the
-  // clock-to-output time of wr_data_r against the delay of the gate, which
+  // clock-to-output time of wr_data_n_r against the delay of the gate, which
   // the clock tree balances. Words are read only after they were written, so
   // the array has no reset.
   logic [WIDTH-1:0] word[DEPTH];
@@ -67,7 +69,7 @@ module agr_ram #(
 
     always_latch begin
       if (row_clk[row]) begin
-        row_word = wr_data_r;
+        row_word = ~wr_data_n_r;
       end
     end
 
