@@ -26,9 +26,9 @@ module agr_tsq
     input  epoch_t      [   NUM_PORTS-1:0] i_tx_epoch,
     // ingress mailboxes, core side
     input  logic        [   NUM_PORTS-1:0] i_rx_valid,
-    input  tsq_tag_t    [   NUM_PORTS-1:0] i_rx_tag,
-    input  corr_t       [   NUM_PORTS-1:0] i_rx_corr,
-    input  epoch_t      [   NUM_PORTS-1:0] i_rx_epoch,
+    input  tsq_tag_t    [   NUM_PORTS-1:0] i_rx_tag_n,
+    input  corr_t       [   NUM_PORTS-1:0] i_rx_corr_n,
+    input  epoch_t      [   NUM_PORTS-1:0] i_rx_epoch_n,
     output logic        [   NUM_PORTS-1:0] o_rx_take,
     input  logic        [   NUM_PORTS-1:0] i_rx_drop,
     // event captures
@@ -214,11 +214,11 @@ module agr_tsq
     for (int port = 0; port < NUM_PORTS; port++) begin
       offer[port].tag.port = TAG_PORT_W'(port);
       offer[port].tag.ingress = 1'b1;
-      offer[port].tag.msg_type = i_rx_tag[port].msg_type;
-      offer[port].tag.domain = i_rx_tag[port].domain;
-      offer[port].tag.seq_id = i_rx_tag[port].seq_id;
-      offer[port].epoch = i_rx_epoch[port];
-      offer[port].value = i_rx_corr[port][OPERAND_LSB+:OPERAND_W];
+      offer[port].tag.msg_type = ~i_rx_tag_n[port].msg_type;
+      offer[port].tag.domain = ~i_rx_tag_n[port].domain;
+      offer[port].tag.seq_id = ~i_rx_tag_n[port].seq_id;
+      offer[port].epoch = ~i_rx_epoch_n[port];
+      offer[port].value = ~i_rx_corr_n[port][OPERAND_LSB+:OPERAND_W];
 
       offer[TX_FIRST+port].tag.port = TAG_PORT_W'(port);
       offer[TX_FIRST+port].tag.msg_type = tx_hold_r[port].msg_type;
@@ -261,8 +261,8 @@ module agr_tsq
 
   // The library's flip-flops have an inverted output only. The grant
   // multiplexer gives the inverted entry at no cost, so stage 0 holds it
-  // inverted, and so does stage 1, which passes the tag to the write
-  // register of the array without an inverter.
+  // inverted. Stage 1 holds it true, which gives the inverted tag that the
+  // write register of the array takes without an inverter.
   always_ff @(posedge i_clk) begin
     s0_offer_n_r <= ~chosen;
   end
@@ -313,8 +313,7 @@ module agr_tsq
   end
 
   logic    s1_valid_r;
-  intake_t s1_intake_n_r;
-  intake_t s1_intake;
+  intake_t s1_intake_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,10 +324,8 @@ module agr_tsq
   end
 
   always_ff @(posedge i_clk) begin
-    s1_intake_n_r <= ~intake;
+    s1_intake_r <= intake;
   end
-
-  assign s1_intake = ~s1_intake_n_r;
 
   // ==========================================================================
   // Fold
@@ -342,16 +339,16 @@ module agr_tsq
   logic                      carry;
   entry_t                    entry;
 
-  assign negative = s1_intake.top == '0 && s1_intake.step_up == 2'b11;
-  assign high = HIGH_W'(s1_intake.top) + {{(HIGH_W - 2) {s1_intake.step_up[1]}}, s1_intake.step_up};
-  assign whole = {high, s1_intake.low_nsec};
+  assign negative = s1_intake_r.top == '0 && s1_intake_r.step_up == 2'b11;
+  assign high = HIGH_W'(s1_intake_r.top) + {{(HIGH_W - 2) {s1_intake_r.step_up[1]}}, s1_intake_r.step_up};
+  assign whole = {high, s1_intake_r.low_nsec};
   assign wrapped = whole + (negative ? NSEC_WRAP : -NSEC_WRAP);
   assign carry = ~negative & ~wrapped[ROUND_W-1];
 
   always_comb begin
-    entry.step           = s1_intake.step;
-    entry.tag            = s1_intake.tag;
-    entry.time_word.sec  = s1_intake.sec - 2'(negative) + 2'(carry);
+    entry.step           = s1_intake_r.step;
+    entry.tag            = s1_intake_r.tag;
+    entry.time_word.sec  = s1_intake_r.sec - 2'(negative) + 2'(carry);
     entry.time_word.nsec = (negative || carry) ? wrapped[NSEC_W-1:0] : whole[NSEC_W-1:0];
   end
 
@@ -452,20 +449,21 @@ module agr_tsq
   // ==========================================================================
   // Registers
   // ==========================================================================
-  tsq_time_t time_r;
+  tsq_time_t time_n_r;
   tsq_tag_t  head_tag;
 
-  // TSQ_TIME reads zero after reset, so its bank takes a reset value
+  // TSQ_TIME reads zero after reset, so its bank takes a reset value. It
+  // holds the word inverted, which the read multiplexer gives at no cost.
   agr_bank #(
       .WIDTH      ($bits(tsq_time_t)),
       .RESET      (1'b1),
-      .RESET_VALUE('0)
+      .RESET_VALUE('1)
   ) u_time (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (pop),
-      .i_d    (head.time_word),
-      .o_q    (time_r)
+      .i_d    (~head.time_word),
+      .o_q    (time_n_r)
   );
 
   always_comb begin
@@ -483,7 +481,7 @@ module agr_tsq
     unique case (i_reg.addr[3:2])
       WORD_STATUS: o_reg_rdata = 32'(count_r);
       WORD_TAG:    o_reg_rdata = empty ? '0 : head_tag;
-      WORD_TIME:   o_reg_rdata = time_r;
+      WORD_TIME:   o_reg_rdata = ~time_n_r;
       WORD_DROPS:  o_reg_rdata = drops_r;
     endcase
   end
@@ -494,7 +492,7 @@ module agr_tsq
   // the fraction once rounded, and the fold keeps the nanoseconds only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag, i_rx_corr, low[SUB_NS_W-1:0], whole, wrapped};
+  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag_n, i_rx_corr_n, low[SUB_NS_W-1:0], whole, wrapped};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================

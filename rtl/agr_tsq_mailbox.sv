@@ -16,9 +16,9 @@ module agr_tsq_mailbox
     input  logic        i_clk,
     input  logic        i_rst_n,
     output logic        o_valid,
-    output tsq_tag_t    o_tag,
-    output corr_t       o_corr,
-    output epoch_t      o_epoch,
+    output tsq_tag_t    o_tag_n,
+    output corr_t       o_corr_n,
+    output epoch_t      o_epoch_n,
     input  logic        i_take,
     output logic        o_drop
 );
@@ -127,6 +127,7 @@ module agr_tsq_mailbox
   logic  drop_seen_r;
   logic  load;
   logic  full_r;
+  held_t entry_n;
   held_t entry;
 
   // Resets high so that only a real low from the receive side counts as
@@ -179,30 +180,35 @@ module agr_tsq_mailbox
 
   // The receive side holds its copy until it sees the acknowledge, at least
   // two receive edges after the load, so the copy is settled through the
-  // cycle in which these latches are open.
+  // cycle in which these latches are open. The library's flip-flops have an
+  // inverted output only, so the latches take the receive copy inverted and
+  // the outputs carry it inverted to the queue, whose grant multiplexer
+  // takes it without inverters.
   agr_latch_bank #(
       .WIDTH($bits(held_t))
   ) u_entry (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (load),
-      .i_d    (held_r),
-      .o_q    (entry)
+      .i_d    (~held_r),
+      .o_q    (entry_n)
   );
+
+  assign entry   = ~entry_n;
 
   assign o_valid = full_r;
   assign o_drop  = online & (drop_sync != drop_seen_r);
 
   always_comb begin
-    o_tag          = '0;
-    o_tag.ingress  = 1'b1;
-    o_tag.msg_type = entry.msg_type;
-    o_tag.domain   = entry.domain;
-    o_tag.seq_id   = entry.seq_id;
+    o_tag_n          = '1;
+    o_tag_n.ingress  = 1'b0;
+    o_tag_n.msg_type = entry_n.msg_type;
+    o_tag_n.domain   = entry_n.domain;
+    o_tag_n.seq_id   = entry_n.seq_id;
   end
 
-  assign o_corr  = corr_t'(entry.operand) << OPERAND_LSB;
-  assign o_epoch = entry.epoch;
+  assign o_corr_n  = ~(corr_t'(entry.operand) << OPERAND_LSB);
+  assign o_epoch_n = entry_n.epoch;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
@@ -229,6 +235,9 @@ module agr_tsq_mailbox
   end
 
   logic [$bits(held_t)-1:0] entry_past_r;
+  logic                     copy_open;
+
+  assign copy_open = online && req_sync != ack_r;
 
   always_ff @(posedge i_clk) begin
     entry_past_r <= entry;
@@ -251,7 +260,7 @@ module agr_tsq_mailbox
   // The receive copy is read across the crossing while the request is open
   // and in the cycle after the load, when these latches are open.
   a_held_for_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) online && req_sync != ack_r |=> $stable(held_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_open |=> $stable(held_r));
   a_held_after_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> $stable(held_r));
   a_entry_written_free :
@@ -260,6 +269,22 @@ module agr_tsq_mailbox
   assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r && !i_take |=> full_r && entry == entry_past_r);
   a_low_after_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !o_valid);
+`endif
+
+  // The proofs read the latch bank as a register that loads at the enable
+  // edge, which holds only if the receive copy stays through the next cycle.
+`ifdef FORMAL
+  logic  load_r = 1'b0;
+  held_t held_at_load_r;
+
+  always_ff @(posedge i_clk) begin
+    load_r         <= load;
+    held_at_load_r <= held_r;
+  end
+
+  always_comb begin
+    if (load_r) assert (held_r == held_at_load_r);
+  end
 `endif
 
 endmodule

@@ -19,9 +19,9 @@ module agr_tsq_mailbox_check
     input logic        i_clk,
     input logic        i_rst_n,
     input logic        o_valid,
-    input tsq_tag_t    o_tag,
-    input corr_t       o_corr,
-    input epoch_t      o_epoch,
+    input tsq_tag_t    o_tag_n,
+    input corr_t       o_corr_n,
+    input epoch_t      o_epoch_n,
     input logic        i_take,
     input logic        o_drop
 );
@@ -50,11 +50,11 @@ module agr_tsq_mailbox_check
       };
 
   assign out_entry = entry_t'{
-          msg_type: o_tag.msg_type,
-          domain: o_tag.domain,
-          seq_id: o_tag.seq_id,
-          operand: o_corr[OPERAND_LSB+:OPERAND_W],
-          epoch: o_epoch
+          msg_type: ~o_tag_n.msg_type,
+          domain: ~o_tag_n.domain,
+          seq_id: ~o_tag_n.seq_id,
+          operand: ~o_corr_n[OPERAND_LSB+:OPERAND_W],
+          epoch: ~o_epoch_n
       };
 
   // ==========================================================================

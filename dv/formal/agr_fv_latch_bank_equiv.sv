@@ -4,11 +4,11 @@
 module agr_fv_latch_bank_equiv #(
     parameter int WIDTH = 2
 ) (
-    (* gclk *) input logic       i_step_clk,
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_en,
-    input  logic [WIDTH-1:0] i_d
+    (* gclk *) input logic             i_step_clk,
+               input logic             i_clk,
+               input logic             i_rst_n,
+               input logic             i_en,
+               input logic [WIDTH-1:0] i_d
 );
 
   logic [WIDTH-1:0] rtl_q;

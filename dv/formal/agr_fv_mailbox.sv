@@ -50,9 +50,9 @@ module agr_fv_mailbox
   frame_desc_t       ts_desc;
   corr_t             ts_corr;
   logic              valid;
-  tsq_tag_t          tag;
-  corr_t             corr;
-  epoch_t            epoch;
+  tsq_tag_t          tag_n;
+  corr_t             corr_n;
+  epoch_t            epoch_n;
   logic              drop;
   logic        [1:0] mark_out;
 
@@ -87,18 +87,18 @@ module agr_fv_mailbox
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .o_valid        (valid),
-      .o_tag          (tag),
-      .o_corr         (corr),
-      .o_epoch        (epoch),
+      .o_tag_n        (tag_n),
+      .o_corr_n       (corr_n),
+      .o_epoch_n      (epoch_n),
       .i_take         (i_take),
       .o_drop         (drop)
   );
 
-  assign mark_out = {tag.seq_id[0], corr[8]};
+  assign mark_out = ~{tag_n.seq_id[0], corr_n[8]};
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_outputs;
-  assign unused_outputs = ^{tag, corr, epoch, drop};
+  assign unused_outputs = ^{tag_n, corr_n, epoch_n, drop};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================

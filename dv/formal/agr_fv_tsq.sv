@@ -265,7 +265,7 @@ bind agr_tsq agr_fv_tsq #(
     .i_tail_addr    (tail_r),
     .i_count        (count_r),
     .i_drops        (drops_r),
-    .i_time         (time_r),
+    .i_time         (~time_n_r),
     .i_reg_rdata    (o_reg_rdata),
     .i_reg_err      (o_reg_err)
 );

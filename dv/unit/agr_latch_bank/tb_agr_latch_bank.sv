@@ -56,16 +56,16 @@ module tb_agr_latch_bank;
   // Each write is kept with the time at which its latches open, the falling
   // edge in the cycle after the enable.
   typedef struct {
-    time          open_time;
+    time              open_time;
     int               cycle;
     logic [WIDTH-1:0] value;
   } write_t;
 
-  write_t writes[$];
+  write_t writes    [$];
   int     cycle;
   int     errors;
   int     same_reads[3];
-  int     far_reads[3];
+  int     far_reads [3];
   int     half_reads[2];
 
   function automatic int last_write_before(time when);
@@ -180,8 +180,8 @@ module tb_agr_latch_bank;
   // either.
   always @(posedge far_clk) begin
     time edge_time;
-    int      index;
-    int      age;
+    int  index;
+    int  age;
     edge_time = $time;
     #SETTLE;
     index = last_write_before(edge_time);

@@ -71,6 +71,9 @@ module tb_agr_tsq #(
   epoch_t      [   NUM_PORTS-1:0] ts_epoch;
 
   logic        [   NUM_PORTS-1:0] mb_valid;
+  tsq_tag_t    [   NUM_PORTS-1:0] mb_tag_n;
+  corr_t       [   NUM_PORTS-1:0] mb_corr_n;
+  epoch_t      [   NUM_PORTS-1:0] mb_epoch_n;
   tsq_tag_t    [   NUM_PORTS-1:0] mb_tag;
   corr_t       [   NUM_PORTS-1:0] mb_corr;
   epoch_t      [   NUM_PORTS-1:0] mb_epoch;
@@ -80,6 +83,11 @@ module tb_agr_tsq #(
   logic        [EVENT_INPUTS-1:0] ev_valid;
   tsq_time_t   [EVENT_INPUTS-1:0] ev_time;
   epoch_t      [EVENT_INPUTS-1:0] ev_epoch;
+
+  // the mailboxes pass their entries inverted
+  assign mb_tag   = ~mb_tag_n;
+  assign mb_corr  = ~mb_corr_n;
+  assign mb_epoch = ~mb_epoch_n;
 
   agr_tsq #(
       .NUM_PORTS(NUM_PORTS),
@@ -100,9 +108,9 @@ module tb_agr_tsq #(
       .i_tx_tod     (tx_tod),
       .i_tx_epoch   (tx_epoch),
       .i_rx_valid   (mb_valid),
-      .i_rx_tag     (mb_tag),
-      .i_rx_corr    (mb_corr),
-      .i_rx_epoch   (mb_epoch),
+      .i_rx_tag_n   (mb_tag_n),
+      .i_rx_corr_n  (mb_corr_n),
+      .i_rx_epoch_n (mb_epoch_n),
       .o_rx_take    (mb_take),
       .i_rx_drop    (mb_drop),
       .i_event_valid(ev_valid),
@@ -136,9 +144,9 @@ module tb_agr_tsq #(
         .i_clk     (clk),
         .i_rst_n   (rst_n),
         .o_valid   (mb_valid[p]),
-        .o_tag     (mb_tag[p]),
-        .o_corr    (mb_corr[p]),
-        .o_epoch   (mb_epoch[p]),
+        .o_tag_n   (mb_tag_n[p]),
+        .o_corr_n  (mb_corr_n[p]),
+        .o_epoch_n (mb_epoch_n[p]),
         .i_take    (mb_take[p]),
         .o_drop    (mb_drop[p])
     );
