@@ -421,6 +421,9 @@ module agr_tsq
   localparam int DROPS_HIGH_W = DROPS_W - DROPS_LOW_W;
 
   logic [DROP_SOURCES-1:0] lost;
+  // Kept as a net of its own, because synthesis otherwise chains the
+  // increment of TSQ_DROPS behind the count and misses the clock there.
+  (* keep *)
   logic [      LOST_W-1:0] lost_count;
   logic [     DROPS_W-1:0] drops_r;
   logic [   DROPS_LOW_W:0] drops_low;
