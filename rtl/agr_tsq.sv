@@ -24,7 +24,7 @@ module agr_tsq
     input  frame_desc_t [   NUM_PORTS-1:0] i_tx_desc,
     input  tod_ns_t     [   NUM_PORTS-1:0] i_tx_tod,
     input  epoch_t      [   NUM_PORTS-1:0] i_tx_epoch,
-    // ingress mailboxes, core side
+    // ingress mailboxes, core side, entries inverted
     input  logic        [   NUM_PORTS-1:0] i_rx_valid,
     input  tsq_tag_t    [   NUM_PORTS-1:0] i_rx_tag_n,
     input  corr_t       [   NUM_PORTS-1:0] i_rx_corr_n,

@@ -12,7 +12,7 @@ module agr_tsq_mailbox
     input  frame_desc_t i_ts_desc,
     input  corr_t       i_ts_corr,
     input  epoch_t      i_ts_epoch,
-    // core side
+    // core side, entry inverted
     input  logic        i_clk,
     input  logic        i_rst_n,
     output logic        o_valid,
