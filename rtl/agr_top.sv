@@ -175,9 +175,9 @@ module agr_top
   tod_ns_t     [NUM_PORTS-1:0] tsq_tx_tod;
   epoch_t      [NUM_PORTS-1:0] tsq_tx_epoch;
   logic        [NUM_PORTS-1:0] tsq_rx_valid;
-  tsq_tag_t    [NUM_PORTS-1:0] tsq_rx_tag;
-  corr_t       [NUM_PORTS-1:0] tsq_rx_corr;
-  epoch_t      [NUM_PORTS-1:0] tsq_rx_epoch;
+  tsq_tag_t    [NUM_PORTS-1:0] tsq_rx_tag_n;
+  corr_t       [NUM_PORTS-1:0] tsq_rx_corr_n;
+  epoch_t      [NUM_PORTS-1:0] tsq_rx_epoch_n;
   logic        [NUM_PORTS-1:0] tsq_rx_take;
   logic        [NUM_PORTS-1:0] tsq_rx_drop;
 
@@ -349,9 +349,9 @@ module agr_top
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .o_valid        (tsq_rx_valid[port]),
-        .o_tag_n        (tsq_rx_tag[port]),
-        .o_corr_n       (tsq_rx_corr[port]),
-        .o_epoch_n      (tsq_rx_epoch[port]),
+        .o_tag_n        (tsq_rx_tag_n[port]),
+        .o_corr_n       (tsq_rx_corr_n[port]),
+        .o_epoch_n      (tsq_rx_epoch_n[port]),
         .i_take         (tsq_rx_take[port]),
         .o_drop         (tsq_rx_drop[port])
     );
@@ -407,9 +407,9 @@ module agr_top
       .i_tx_tod     (tsq_tx_tod),
       .i_tx_epoch   (tsq_tx_epoch),
       .i_rx_valid   (tsq_rx_valid),
-      .i_rx_tag_n   (tsq_rx_tag),
-      .i_rx_corr_n  (tsq_rx_corr),
-      .i_rx_epoch_n (tsq_rx_epoch),
+      .i_rx_tag_n   (tsq_rx_tag_n),
+      .i_rx_corr_n  (tsq_rx_corr_n),
+      .i_rx_epoch_n (tsq_rx_epoch_n),
       .o_rx_take    (tsq_rx_take),
       .i_rx_drop    (tsq_rx_drop),
       .i_event_valid(event_capture_valid),
