@@ -6,32 +6,32 @@ module agr_csum
 #(
     parameter bit INGRESS = 1'b0
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic  [DATA_W-1:0] i_r3_inverted,
-    input  widx_t              i_out_widx,
-    input  logic               i_out_data,
-    input  logic               i_out_sof,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic        [DATA_W-1:0] i_r3_inverted,
+    input  widx_t                    i_out_widx,
+    input  logic                     i_out_data,
+    input  logic                     i_out_sof,
     // only the class, the offsets and the checksum flags are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_desc_t        i_desc,
+    input  frame_desc_t              i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               i_corr_en,
-    input  logic               i_flags_clr,
-    input  logic               i_origin_en,
-    input  logic               i_cancel,
+    input  logic                     i_corr_en,
+    input  logic                     i_flags_clr,
+    input  logic                     i_origin_en,
+    input  logic                     i_cancel,
     // terms of the correction add
-    input  corr_t              i_operand,
-    input  asym_t              i_asym_term,
-    input  logic               i_add_plus,
-    input  logic               i_add_sub,
-    input  logic               i_add_asym,
-    input  logic        [ 1:0] i_corr_wraps,
-    input  logic               i_corr_old_ones,
-    input  corr_t              i_corr_new,
-    input  tod_ns_t            i_origin_new,
-    output logic               o_csum_write,
-    output logic        [15:0] o_csum_value
+    input  corr_t                    i_operand,
+    input  asym_t                    i_asym_term,
+    input  logic                     i_add_plus,
+    input  logic                     i_add_sub,
+    input  logic                     i_add_asym,
+    input  logic        [       1:0] i_corr_wraps,
+    input  logic                     i_corr_old_ones,
+    input  corr_t                    i_corr_new,
+    input  tod_ns_t                  i_origin_new,
+    output logic                     o_csum_write,
+    output logic        [      15:0] o_csum_value
 );
 
   // ==========================================================================
@@ -170,28 +170,28 @@ module agr_csum
   // trailer steps the old trailer, each as its word passes R3. The header
   // starts at lane 2 or 6, so correctionField ends two words after the
   // header word and originTimestamp starts four or five words after it.
-  pos_t  r3_widx;
-  pos_t  head_widx;
-  pos_t  trailer_widx;
-  logic  ahead;
-  logic  field_pick;
-  logic  origin_pick;
-  logic  trailer_pick;
-  logic  field_step;
-  logic  new_step_r;
-  logic  origin_first;
-  logic  origin_second_r;
-  logic  origin_second;
-  logic  trailer_first;
-  logic  trailer_second_r;
-  logic  trailer_second;
-  logic  upper_r;
-  logic  [2:0] lane_r;
+  pos_t r3_widx;
+  pos_t head_widx;
+  pos_t trailer_widx;
+  logic ahead;
+  logic field_pick;
+  logic origin_pick;
+  logic trailer_pick;
+  logic field_step;
+  logic new_step_r;
+  logic origin_first;
+  logic origin_second_r;
+  logic origin_second;
+  logic trailer_first;
+  logic trailer_second_r;
+  logic trailer_second;
+  logic upper_r;
+  logic [2:0] lane_r;
 
-  assign r3_widx        = {1'b0, i_out_widx} + pos_t'(2);
-  assign head_widx      = pos_t'(i_desc.ptp_off[7:3]);
-  assign trailer_widx   = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
-  assign ahead          = desc_active && i_out_data && !i_out_sof;
+  assign r3_widx      = {1'b0, i_out_widx} + pos_t'(2);
+  assign head_widx    = pos_t'(i_desc.ptp_off[7:3]);
+  assign trailer_widx = {1'b0, i_desc.csum_off[LOFF_W-1:3]};
+  assign ahead        = desc_active && i_out_data && !i_out_sof;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,12 +202,12 @@ module agr_csum
       origin_second_r  <= 1'b0;
       trailer_second_r <= 1'b0;
     end else begin
-      field_pick       <= ahead && {1'b0, i_out_widx} + pos_t'(3) == head_widx;
+      field_pick <= ahead && {1'b0, i_out_widx} + pos_t'(3) == head_widx;
       origin_pick      <= ahead && desc_ipv6 && i_origin_en &&
           {1'b0, i_out_widx} == head_widx + pos_t'(i_desc.ptp_off[2]) + pos_t'(1);
-      trailer_pick     <= ahead && desc_ipv6 && r3_widx + pos_t'(1) == trailer_widx;
-      new_step_r       <= field_step;
-      origin_second_r  <= origin_first;
+      trailer_pick <= ahead && desc_ipv6 && r3_widx + pos_t'(1) == trailer_widx;
+      new_step_r <= field_step;
+      origin_second_r <= origin_first;
       trailer_second_r <= trailer_first;
     end
   end
@@ -281,10 +281,12 @@ module agr_csum
   end
 
   assign origin_words = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
-  assign origin_on    = !INGRESS && origin_en_r;
-  assign asym_on      = corr_en_r && i_add_asym;
-  assign asym_low     = word_t'(i_asym_term);
-  assign asym_high    = {{(2 * WORD_W - ASYM_W) {i_asym_term[ASYM_W-1]}}, i_asym_term[ASYM_W-1:WORD_W]};
+  assign origin_on = !INGRESS && origin_en_r;
+  assign asym_on = corr_en_r && i_add_asym;
+  assign asym_low = word_t'(i_asym_term);
+  assign asym_high = {
+    {(2 * WORD_W - ASYM_W) {i_asym_term[ASYM_W-1]}}, i_asym_term[ASYM_W-1:WORD_W]
+  };
 
   // Carry-ins, ~k and the flags delta take few values, so their sum comes
   // from a table. Index: insert, flags cleared, field written, subtract,
@@ -310,8 +312,9 @@ module agr_csum
 
   localparam fixed_table_t FIXED_TABLE = fixed_table();
 
-  assign fixed_term = FIXED_TABLE[{origin_on, flags_clr_r, corr_en_r, i_add_sub,
-                                   !INGRESS && i_add_asym, wraps_r}];
+  assign fixed_term = FIXED_TABLE[{
+    origin_on, flags_clr_r, corr_en_r, i_add_sub, !INGRESS&&i_add_asym, wraps_r
+  }];
 
   always_comb begin
     sum_term = '0;
@@ -446,8 +449,9 @@ module agr_csum
                    upper_r == i_desc.ptp_off[2] && lane_r == i_desc.csum_off[2:0]);
 
   // one step a cycle
-  assert property ($onehot0({fold, field_step, new_step_r, origin_first,
-                             origin_second || trailer_first, trailer_second}));
+  assert property ($onehot0(
+      {fold, field_step, new_step_r, origin_first, origin_second || trailer_first, trailer_second}
+  ));
 
   // an insert adds no operand, so its first word can take the place of the sum
   assert property (field_step && origin_en_r |-> !i_add_plus && !i_add_sub);

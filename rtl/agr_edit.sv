@@ -202,7 +202,7 @@ module agr_edit
   logic          in_long_now;
   logic          armed_lane0_r;
   logic          armed_lane4_r;
-  (* keep *)logic in_long_late;
+  (* keep *)logic          in_long_late;
   logic          in_long_r;
   action_t       in_action;
 
@@ -222,7 +222,7 @@ module agr_edit
 
   assign in_long_late = i_in_data &&
       ((armed_lane0_r && !i_in_ctrl[7]) || (armed_lane4_r && !i_in_ctrl[3]));
-  assign in_action   = actions_r[i_desc.msg_type[1:0]];
+  assign in_action = actions_r[i_desc.msg_type[1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,10 +267,10 @@ module agr_edit
   agr_bank #(
       .WIDTH(HELD_W)
   ) u_held_bank (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (hand_off),
-      .i_d    ({
+      .i_en(hand_off),
+      .i_d({
         i_desc.cls,
         i_desc.msg_type[1:0],
         i_desc.domain,
@@ -284,7 +284,7 @@ module agr_edit
         in_long_r,
         in_action
       }),
-      .o_q    (held_q)
+      .o_q(held_q)
   );
 
   always_comb begin
@@ -303,7 +303,7 @@ module agr_edit
       held_long_r,
       held_action_r
     } = held_q;
-    held_bits.ptp_off[1:0]  = PTP_OFF_LOW;
+    held_bits.ptp_off[1:0] = PTP_OFF_LOW;
     held_desc_r = held_bits;
   end
 
@@ -330,22 +330,22 @@ module agr_edit
   // ==========================================================================
   // Leaving frame view
   // ==========================================================================
-  logic        lead_open_r;
-  logic        lead_held_r;
-  logic        lead_lost_r;
-  logic        lead_lost_cand_r;
-  age_t        lead_age_r;
-  logic        lead_end;
+  logic                    lead_open_r;
+  logic                    lead_held_r;
+  logic                    lead_lost_r;
+  logic                    lead_lost_cand_r;
+  age_t                    lead_age_r;
+  logic                    lead_end;
 
-  frame_desc_t lead_desc;
-  logic        lead_hdr;
-  logic        lead_long;
+  frame_desc_t             lead_desc;
+  logic                    lead_hdr;
+  logic                    lead_long;
   // a copy for each lane mask, so the late input sees a small load
-  (* keep *)logic [LANES-1:0] lead_long_lanes;
-  logic        long_base_r;
-  logic        long_live_r;
-  logic        held_nxt;
-  logic        in_long_nxt;
+  (* keep *)logic        [LANES-1:0] lead_long_lanes;
+  logic                    long_base_r;
+  logic                    long_live_r;
+  logic                    held_nxt;
+  logic                    in_long_nxt;
 
   // The registered part of the decision for the lane masks is made a cycle
   // ahead from the next states of the registers it reads.
@@ -361,10 +361,10 @@ module agr_edit
       long_live_r <= !held_nxt;
     end
   end
-  action_t     lead_action;
-  logic        lead_set_ok;
-  logic        lead_time_ok;
-  logic        lead_cand;
+  action_t lead_action;
+  logic    lead_set_ok;
+  logic    lead_time_ok;
+  logic    lead_cand;
 
   assign lead_end = lead_open_r && (i_out_term || !i_out_data);
 
@@ -429,14 +429,14 @@ module agr_edit
   // level and one add. The +1 of each negated term rides in a free carry bit.
   logic  [2*DATA_W-1:0] window_l2;
   logic  [2*DATA_W-1:0] window_udp;
-  logic  [DATA_W-1:0] old_lanes;
-  corr_t              old_corr;
-  corr_t              term_time;
-  corr_t              term_asym;
-  corr_t              sum_1;
-  corr_t              carry_1;
-  corr_t              corr_sum;
-  logic               asym_neg;
+  logic  [  DATA_W-1:0] old_lanes;
+  corr_t                old_corr;
+  corr_t                term_time;
+  corr_t                term_asym;
+  corr_t                sum_1;
+  corr_t                carry_1;
+  corr_t                corr_sum;
+  logic                 asym_neg;
 
   // The action and field place are taken a cycle late, since they settle at
   // the end of the frame decode. They hold for the frame by the first add.
@@ -465,7 +465,7 @@ module agr_edit
 
   // correctionField starts in lane 2 or 6, as its header does
   always_comb begin
-    window_l2  = {word_r4.data, word_r5.data};
+    window_l2 = {word_r4.data, word_r5.data};
     window_udp = {i_line[1].data, word_r2.data};
     old_lanes  = (DATA_W'(window_l2 >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_L2_LOW]}}) |
         (DATA_W'(window_l2 >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_L2_HIGH]}}) |
@@ -506,7 +506,7 @@ module agr_edit
   assign block_carry[0] = asym_neg;
 
   for (genvar block = 0; block < BLOCKS; block++) begin : g_block
-    (* keep *)logic [BLOCK_W:0] plain;
+    (* keep *)logic [  BLOCK_W:0] plain;
     logic [BLOCK_W-1:0] part_sum;
     logic [BLOCK_W-1:0] part_carry;
 
@@ -518,7 +518,7 @@ module agr_edit
       assign block_carry[1] = plain[BLOCK_W];
       assign corr_sum[BLOCK_W-1:0] = plain[BLOCK_W-1:0];
     end else begin : g_upper
-      (* keep *)logic [BLOCK_W:0] carried;
+      (* keep *) logic [BLOCK_W:0] carried;
 
       assign plain = {1'b0, part_sum} + {1'b0, part_carry};
       assign carried = {1'b0, part_sum} + {1'b0, part_carry} + 1'b1;
@@ -773,11 +773,11 @@ module agr_edit
   // the late action and field place match the current ones at the add
   a_add_settled :
   assert property (o_corr_load |-> add_plus_r == (lead_op == OP_ADD) && add_sub_r == op_sub &&
-                   add_asym_r == lead_action.asym && $onehot(add_window_r) &&
-                   add_window_r[WIN_UDP_LOW] == (class_udp && !corr_lane[2]) &&
-                   add_window_r[WIN_UDP_HIGH] == (class_udp && corr_lane[2]) &&
-                   add_window_r[WIN_L2_HIGH] == (!class_udp && corr_lane[2]) &&
-                   corr_lane[1:0] == 2'b10);
+                   add_asym_r == lead_action.asym && $onehot(
+      add_window_r
+  ) && add_window_r[WIN_UDP_LOW] == (class_udp && !corr_lane[2]) &&
+      add_window_r[WIN_UDP_HIGH] == (class_udp && corr_lane[2]) &&
+      add_window_r[WIN_L2_HIGH] == (!class_udp && corr_lane[2]) && corr_lane[1:0] == 2'b10);
 
   // the decision a word ahead is the decision of this word
   // the registered part of the lane mask decision is that of this cycle

@@ -341,8 +341,8 @@ module agr_fcs
   endclocking
   default disable iff (!i_rst_n);
 
-  logic [DATA_W-1:0] edit_bits;
-  lanes_t            data_lanes;
+  logic   [DATA_W-1:0] edit_bits;
+  lanes_t              data_lanes;
 
   assign edit_bits  = lane_bits(i_edit_mask);
   assign data_lanes = ~(lanes_t'('1) << head_bytes);

@@ -10,7 +10,7 @@ module agr_gmii
     input  logic                   i_rst_n,
     input  gmii_word_t             i_word,
     // terminate of the word that entered TERM_DELAY cycles earlier
-    input  logic                   i_term      = 1'b0,
+    input  logic                   i_term = 1'b0,
     output logic                   o_sof,
     output logic                   o_sof_lane4,
     output logic                   o_lane4,

@@ -311,7 +311,7 @@ module agr_parse
   // messageLength. In the UDP states no tag is in view, and the lanes are
   // read without the tag shift.
   assign udp_room = SUM_W'(udp_length) - SUM_W'(udp_msg_length);
-  assign udp_short = udp_room[SUM_W-1] || (udp_room[SUM_W-2:0] < (SUM_W-1)'(UDP_HEADER_BYTES));
+  assign udp_short = udp_room[SUM_W-1] || (udp_room[SUM_W-2:0] < (SUM_W - 1)'(UDP_HEADER_BYTES));
   assign trailer_room_ok = !udp_room[SUM_W-1] && (udp_room[SUM_W-2:0] >= (SUM_W-1)'(TRAILER_SPAN));
 
   // Only bytes up to ptp_off+3 decide the class, so in the deciding word the

@@ -349,8 +349,8 @@ module agr_phc
       & (hold_r[HOLD_W-1:1] == '0);
   assign fire_step_nxt = fire_soon & ~jump_load_r;
   assign fire_fold_nxt = fire_step_nxt & (shadow_nsec_r >= FOLD_NSEC);
-  assign step_nsec_mask = {{(NSEC_W / 2){step_copy_r[1]}}, {(NSEC_W / 2){step_copy_r[0]}}};
-  assign step_sec_mask = {{(SEC_W / 2){step_copy_r[3]}}, {(SEC_W / 2){step_copy_r[2]}}};
+  assign step_nsec_mask = {{(NSEC_W / 2) {step_copy_r[1]}}, {(NSEC_W / 2) {step_copy_r[0]}}};
+  assign step_sec_mask = {{(SEC_W / 2) {step_copy_r[3]}}, {(SEC_W / 2) {step_copy_r[2]}}};
 
   always_comb begin
     jump_state_nxt = jump_state_r;
@@ -693,8 +693,8 @@ module agr_phc
   localparam int RES_TOP_W = RES_LOW_W - RES_SPLIT_W;
 
   logic [RES_SPLIT_W:0] res_split_sum;
-  (* keep *) logic [RES_TOP_W:0] res_top_plain;
-  (* keep *) logic [RES_TOP_W:0] res_top_carry;
+  (* keep *)logic [  RES_TOP_W:0] res_top_plain;
+  (* keep *)logic [  RES_TOP_W:0] res_top_carry;
 
   assign res_split_sum = {1'b0, res_r[RES_SPLIT_W-1:0]} + {1'b0, incr_r[RES_SPLIT_W-1:0]};
   assign res_top_plain = {1'b0, res_r[RES_LOW_W-1:RES_SPLIT_W]} +

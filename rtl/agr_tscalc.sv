@@ -203,15 +203,15 @@ module agr_tscalc
     // sample comes only after the frame has left.
     logic         [HALF_OP_W:0] latency_low;
     half_t                      sample_high;
-    (* keep *)half_t            sample_high_carried;
-    (* keep *)half_t            high_carried;
+    (* keep *)half_t                      sample_high_carried;
+    (* keep *)half_t                      high_carried;
     logic                       quarter_carry;
     logic                       half_carry;
     corr_t                      hint_sum;
 
-    (* keep *)quarter_sum_t     hint_lower;
-    (* keep *)quarter_sum_t     hint_upper;
-    (* keep *)quarter_sum_t     hint_upper_carried;
+    (* keep *)quarter_sum_t               hint_lower;
+    (* keep *)quarter_sum_t               hint_upper;
+    (* keep *)quarter_sum_t               hint_upper_carried;
 
     assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + (HALF_OP_W + 1)'(i_latency);
     assign sample_high_carried = i_corr_time[CORR_W-1:HALF_OP_W] + 1'b1;
@@ -249,7 +249,7 @@ module agr_tscalc
     logic  operand_en;
     corr_t operand_d;
 
-    assign hint_take  = hint_step_r && !i_sample;
+    assign hint_take = hint_step_r && !i_sample;
     assign operand_en = i_sample || hint_step_r || i_corr_load;
     assign operand_d  = ({CORR_W{i_sample}} & {sample_high, latency_low[HALF_OP_W-1:0]}) |
         ({CORR_W{hint_take}} & hint_sum) | ({CORR_W{i_corr_load}} & i_corr_value);
@@ -290,12 +290,12 @@ module agr_tscalc
     agr_bank #(
         .WIDTH(HALF_W)
     ) u_round_bank (
-        .i_clk  (i_clk),
+        .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample || hint_take),
+        .i_en(i_sample || hint_take),
         .i_d    (i_sample ? HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS :
             HALF_W'(round_carry)),
-        .o_q    (round_r)
+        .o_q(round_r)
     );
 
     agr_bank #(
