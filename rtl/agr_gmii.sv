@@ -3,14 +3,10 @@
 // ============================================================================
 module agr_gmii
   import agr_pkg::*;
-#(
-    parameter int TERM_DELAY = 0
-) (
+(
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  gmii_word_t             i_word,
-    // terminate of the word that entered TERM_DELAY cycles earlier
-    input  logic                   i_term = 1'b0,
     output logic                   o_sof,
     output logic                   o_sof_lane4,
     output logic                   o_lane4,
@@ -21,17 +17,22 @@ module agr_gmii
     output logic       [LANES-1:0] o_ctrl_lanes
 );
 
+  localparam logic [LANES-1:0] ALL_LANES = '1;
+  localparam logic [LANES-1:0] UPPER_LANES = 8'hF0;
   localparam widx_t WIDX_LAST = '1;
 
-  logic  open_r;
-  logic  open_nxt;
-  logic  open_inv_r;
-  widx_t widx_r;
-  widx_t widx_nxt;
-  widx_t widx_inv_r;
+  logic              open_r;
+  logic              open_nxt;
+  logic              lane4_r;
+  logic              lane4_nxt;
+  widx_t             widx_r;
+  widx_t             widx_nxt;
 
-  logic  start_lane0;
-  logic  start_lane4;
+  logic              start_lane0;
+  logic              start_lane4;
+  logic  [LANES-1:0] term_lanes;
+  logic  [LANES-1:0] frame_lanes;
+  logic  [LANES-1:0] term_hits;
 
   // ==========================================================================
   // Character decode
@@ -39,98 +40,54 @@ module agr_gmii
   assign start_lane0 = i_word.ctrl[0] && (i_word.data[7:0] == CH_START);
   assign start_lane4 = i_word.ctrl[4] && (i_word.data[39:32] == CH_START);
 
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      term_lanes[lane] = i_word.ctrl[lane] && (i_word.data[8*lane+:8] == CH_TERM);
+    end
+  end
+
   // A start in lane 4 beside one in lane 0 wins, because it is the later one
   // on the wire and would cut a frame opened in lane 0.
   assign o_sof = start_lane0 || start_lane4;
   assign o_sof_lane4 = start_lane4;
 
+  // ==========================================================================
+  // Frame lanes
+  // ==========================================================================
   assign o_data = open_r && !o_sof;
+  assign o_lane4 = lane4_r;
   assign o_widx = widx_r;
 
-  if (TERM_DELAY == 0) begin : g_decode
-    localparam logic [LANES-1:0] ALL_LANES = '1;
-    localparam logic [LANES-1:0] UPPER_LANES = 8'hF0;
+  // lanes 0 to 3 of data word 0 still hold preamble after a lane-4 start
+  assign frame_lanes = (lane4_r && (widx_r == '0)) ? UPPER_LANES : ALL_LANES;
 
-    logic             lane4_r;
-    logic [LANES-1:0] term_lanes;
-    logic [LANES-1:0] frame_lanes;
-    logic [LANES-1:0] term_hits;
+  assign term_hits = o_data ? (term_lanes & frame_lanes) : '0;
+  assign o_term = |term_hits;
 
-    // ========================================================================
-    // Frame lanes
-    // ========================================================================
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        term_lanes[lane] = i_word.ctrl[lane] && (i_word.data[8*lane+:8] == CH_TERM);
+  always_comb begin
+    o_term_lane = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (term_hits[lane]) begin
+        o_term_lane = 3'(lane);
       end
     end
-
-    // lanes 0 to 3 of data word 0 still hold preamble after a lane-4 start
-    assign frame_lanes = (lane4_r && (widx_r == '0)) ? UPPER_LANES : ALL_LANES;
-
-    assign term_hits = o_data ? (term_lanes & frame_lanes) : '0;
-    assign o_term = |term_hits;
-    assign o_lane4 = lane4_r;
-
-    always_comb begin
-      o_term_lane = '0;
-      for (int lane = LANES - 1; lane >= 0; lane--) begin
-        if (term_hits[lane]) begin
-          o_term_lane = 3'(lane);
-        end
-      end
-    end
-
-    // The terminate and the idles after it are reported too, so a field that
-    // runs past the end of the frame shows a control lane.
-    assign o_ctrl_lanes = o_data ? (i_word.ctrl & frame_lanes) : '0;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        lane4_r <= 1'b0;
-      end else if (o_sof) begin
-        lane4_r <= o_sof_lane4;
-      end
-    end
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_term;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_term = i_term;
-
-  end else begin : g_carry
-    logic [TERM_DELAY:1] term_r;
-
-    // ========================================================================
-    // Carried terminate
-    // ========================================================================
-    // The word now in view was decoded as it entered by a tracker whose state
-    // this one repeats TERM_DELAY cycles later, so its terminate is carried
-    // rather than decoded again. Every second stage holds the complement,
-    // which the flip-flop's inverting output gives for free. The stages take
-    // no reset because the data flag masks them until the first word entered
-    // after reset arrives.
-    always_ff @(posedge i_clk) begin
-      term_r <= (TERM_DELAY)'({~term_r, i_term});
-    end
-
-    assign o_term = o_data && (term_r[TERM_DELAY] ^ ((TERM_DELAY - 1) % 2 == 1));
-
-    // the lane outputs are not kept here
-    assign o_lane4 = 1'b0;
-    assign o_term_lane = '0;
-    assign o_ctrl_lanes = '0;
   end
+
+  // The terminate and the idles after it are reported too, so a field that
+  // runs past the end of the frame shows a control lane.
+  assign o_ctrl_lanes = o_data ? (i_word.ctrl & frame_lanes) : '0;
 
   // ==========================================================================
   // Frame state
   // ==========================================================================
   always_comb begin
-    open_nxt = open_r;
-    widx_nxt = widx_r;
+    open_nxt  = open_r;
+    lane4_nxt = lane4_r;
+    widx_nxt  = widx_r;
     if (o_sof) begin
-      open_nxt = 1'b1;
-      widx_nxt = '0;
+      open_nxt  = 1'b1;
+      lane4_nxt = o_sof_lane4;
+      widx_nxt  = '0;
     end else if (o_data) begin
       if (o_term) begin
         open_nxt = 1'b0;
@@ -141,20 +98,17 @@ module agr_gmii
     end
   end
 
-  // The state is held as its complement, so the flip-flop's inverting
-  // output gives it without an inverter.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_inv_r <= 1'b1;
-      widx_inv_r <= '1;
+      open_r  <= 1'b0;
+      lane4_r <= 1'b0;
+      widx_r  <= '0;
     end else begin
-      open_inv_r <= ~open_nxt;
-      widx_inv_r <= ~widx_nxt;
+      open_r  <= open_nxt;
+      lane4_r <= lane4_nxt;
+      widx_r  <= widx_nxt;
     end
   end
-
-  assign open_r = ~open_inv_r;
-  assign widx_r = ~widx_inv_r;
 
   // ==========================================================================
   // Assertions
@@ -172,22 +126,8 @@ module agr_gmii
   a_ctrl_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ctrl_lanes & ~i_word.ctrl) == '0);
 
-  if (TERM_DELAY == 0) begin : g_decode_checks
-    a_term_lane_ctrl :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_term |-> o_ctrl_lanes[o_term_lane]);
-  end else begin : g_carry_checks
-    logic [LANES-1:0] term_chars;
-
-    always_comb begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        term_chars[lane] = i_word.ctrl[lane] && (i_word.data[8*lane+:8] == CH_TERM);
-      end
-    end
-
-    // the carried terminate sits in the word now in view
-    a_term_carried :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_term |-> term_chars != '0);
-  end
+  a_term_lane_ctrl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_term |-> o_ctrl_lanes[o_term_lane]);
 
   a_frame_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -133,15 +133,10 @@ module agr_path
   logic [7:0] out_ctrl_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // R5 repeats the entering stream five cycles later, idles after reset
-  // included, so its terminate is carried from the entering tracker.
-  agr_gmii #(
-      .TERM_DELAY(DEPTH - 1)
-  ) u_out_gmii (
+  agr_gmii u_out_gmii (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_word      (line[5]),
-      .i_term      (in_term),
       .o_sof       (out_sof),
       .o_sof_lane4 (out_sof_lane4),
       .o_lane4     (out_lane4),
