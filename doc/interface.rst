@@ -1238,12 +1238,13 @@ The ports of agr_tsq are listed below. Every port is in the core domain.
      - in
      - 1, frame_desc_t, tod_ns_t, epoch_t per port
      - Egress timestamp outputs of each path
-   * - i_rx_valid, i_rx_tag, i_rx_corr, i_rx_epoch
+   * - i_rx_valid, i_rx_tag_n, i_rx_corr_n, i_rx_epoch_n
      - in
      - 1, tsq_tag_t, corr_t, epoch_t per port
-     - Core side of each mailbox. The entry is offered while i_rx_valid is high, and only TYPE, DOMAIN,
-       SEQ_ID and bits 39:8 of i_rx_corr are read. The mailbox lowers i_rx_valid in the cycle after
-       o_rx_take, and a level that stays high offers the next entry
+     - Core side of each mailbox, with the tag, the correction and the epoch inverted. The entry is offered
+       while i_rx_valid is high, and only TYPE, DOMAIN, SEQ_ID and bits 39:8 of the correction are read.
+       The mailbox lowers i_rx_valid in the cycle after o_rx_take, and a level that stays high offers the
+       next entry
    * - o_rx_take
      - out
      - 1 per port
