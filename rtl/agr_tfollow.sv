@@ -376,13 +376,16 @@ module agr_tfollow
   // Counter. The low part takes the increment, the high part only its
   // carry, in byte groups. Each group's increment and whether the high bits
   // below it are all ones are found from the registers while the low sum
-  // settles, so only an AND and a select follow the carry.
+  // settles. Both are kept as built, because synthesis otherwise merges the
+  // increments into the carry path, and only an AND and a select then
+  // follow the carry.
   localparam int GROUP_W = 8;
   localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
   localparam int PAD_W = GROUPS * GROUP_W;
 
   logic  [ PAD_W-1:0] high;
-  logic  [ PAD_W-1:0] high_inc;
+  (* keep *) logic [PAD_W-1:0] high_inc;
+  (* keep *) logic [GROUPS-1:0] below_ones;
   // the padding above the counter is never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [ PAD_W-1:0] high_nxt;
@@ -398,14 +401,20 @@ module agr_tfollow
   assign high = PAD_W'(time_r[CORR_W-1:LOW_W]);
 
   always_comb begin
-    logic all_ones;
-    all_ones = 1'b1;
+    below_ones[0] = 1'b1;
     for (int group = 0; group < GROUPS; group++) begin
       high_inc[group*GROUP_W+:GROUP_W] = high[group*GROUP_W+:GROUP_W] + 1'b1;
-      group_carry[group] = low_carry & all_ones;
+      if (group > 0) begin
+        below_ones[group] = below_ones[group-1] & (&high[(group-1)*GROUP_W+:GROUP_W]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_carry[group] = low_carry & below_ones[group];
       high_nxt[group*GROUP_W+:GROUP_W] = group_carry[group] ? high_inc[group*GROUP_W+:GROUP_W]
           : high[group*GROUP_W+:GROUP_W];
-      all_ones &= &high[group*GROUP_W+:GROUP_W];
     end
   end
 
