@@ -383,9 +383,10 @@ module agr_tfollow
   localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
   localparam int PAD_W = GROUPS * GROUP_W;
 
-  logic  [ PAD_W-1:0] high;
   (* keep *) logic [PAD_W-1:0] high_inc;
   (* keep *) logic [GROUPS-1:0] below_ones;
+
+  logic  [ PAD_W-1:0] high;
   // the padding above the counter is never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [ PAD_W-1:0] high_nxt;
@@ -401,12 +402,12 @@ module agr_tfollow
   assign high = PAD_W'(time_r[CORR_W-1:LOW_W]);
 
   always_comb begin
-    below_ones[0] = 1'b1;
+    logic all_ones;
+    all_ones = 1'b1;
     for (int group = 0; group < GROUPS; group++) begin
       high_inc[group*GROUP_W+:GROUP_W] = high[group*GROUP_W+:GROUP_W] + 1'b1;
-      if (group > 0) begin
-        below_ones[group] = below_ones[group-1] & (&high[(group-1)*GROUP_W+:GROUP_W]);
-      end
+      below_ones[group] = all_ones;
+      all_ones &= &high[group*GROUP_W+:GROUP_W];
     end
   end
 
