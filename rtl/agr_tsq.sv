@@ -293,7 +293,15 @@ module agr_tsq
   assign residence_n = ~i_res[OPERAND_LSB+:OPERAND_W];
   assign since       = {1'b0, s0_offer.value} + {1'b0, residence_n} + 1'b1;
   assign tod_low     = {i_tod.nsec[OPERAND_W-SUB_NS_W-1:0], i_tod.frac[FRAC_W-1-:SUB_NS_W]};
-  assign low         = LOW_W'(tod_low) + LOW_W'(s0_offer.value) + LOW_W'(residence_n) + ROUND_IN;
+  // The three terms meet in one carry-save level kept as built, so a single
+  // carry chain follows it.
+  (* keep *) logic [OPERAND_W-1:0] low_sum;
+  (* keep *) logic [OPERAND_W-1:0] low_carry;
+
+  assign low_sum     = tod_low ^ s0_offer.value ^ residence_n;
+  assign low_carry   = (tod_low & s0_offer.value) | (tod_low & residence_n) |
+      (s0_offer.value & residence_n);
+  assign low         = LOW_W'(low_sum) + LOW_W'({low_carry, 1'b0}) + ROUND_IN;
   assign step_up     = low[LOW_W-1:OPERAND_W] - 2'(since[OPERAND_W]) - 2'(since[OPERAND_W-1]);
 
   always_comb begin
