@@ -491,13 +491,14 @@ recomputed its budget. The last column names the test or run that covers each fi
      - Serious
      - The fold is taken of the words that enter the field adder, and the wrap count comes from that
        adder, including the carry that a carry-save level drops at bit 64.
-     - Open until the RTL lands
+     - tb_agr_csum (independent sum of the words as sent), top-level arith_wrap_l2, arith_wrap_udp4,
+       arith_wrap_udp6 (asymmetry at −2^27 and 2^27 − 1) and arith_random_1 to 3
    * - 2
      - The twoStepFlag delta is not a constant. An insert on a Sync whose twoStepFlag is already clear
        (flagField 0x0008) would leave with a UDP/IPv4 checksum wrong by 0x0200.
      - Serious
      - The flag term depends on the old bit, which has entered before the checksum leaves.
-     - Open until the RTL lands
+     - tb_agr_csum, top-level arith_insert (twoStepFlag set and clear before the insert)
    * - 3
      - The trailer's zero. The model's sum is zero only when every term is zero, so a trailer of 0xFFFF
        with correctionField written by pass and asymmetry 0 must become 0x0000. A residue path that forms a
@@ -507,61 +508,68 @@ recomputed its budget. The last column names the test or run that covers each fi
      - The delta is an end-around sum that includes the complement of the wrap count, so it is never
        0x0000, and one compare (trailer 0xFFFF, old correctionField all ones, new zero, no insert) gives
        the single case in which the model's sum is zero.
-     - Open until the RTL lands
+     - top-level arith_ones (trailers 0xFFFF, 0x0000, 0x0001, 0x1234 and 0xFFFE with a field written with its
+       own value and all ones to zero), tb_agr_csum
    * - 4
      - Latch rows have no reset value, but the register map gives reset values and a core reset clears
        every setting. SET_RX_LATENCY written as 0x123456 would read 0x123456 after a core reset, and a LOAD
        before any shadow write would load the old shadow time.
      - Serious
-     - Banks with a specified reset value either stay flip-flops or are written with the reset value
-       while the reset is held.
-     - Open until the RTL lands
+     - Banks with a specified reset value either stay flip-flops or are written with the reset value while the
+       reset is held. In the change no such register went into latches.
+     - No setting or shadow with a reset value went into latches. Top-level storage_reset_values (every
+       register read in the first accesses after a core reset, then a LOAD and a commit before any write)
    * - 5
      - An APB write's data is not held in the cycle after the access. With back-to-back writes a bank that
        opens in the next cycle stores the next transfer's PWDATA.
      - Serious
-     - APB-written banks take their data from a register loaded in the access phase.
-     - Open until the RTL lands
+     - APB-written banks take their data from a register loaded in the access phase. In the change no APB-
+       written register went into latches.
+     - No APB-written bank went into latches. Top-level storage_write_data (runs of writes with no idle cycle
+       between transfers, each value read back and used)
    * - 6
      - TSQ_TIME as a latch bank shows the time of the next entry after the pop at the TSQ_TAG read, so one
        read sequence would return the tag and time of two entries.
      - Serious
      - TSQ_TIME stays a flip-flop bank.
-     - Open until the RTL lands
+     - Top-level storage_queue_reads
    * - 7
      - CAPTURE and the event captures take values of their access or event cycle, which are not held in the
        cycle after. As latch banks they would store the time of the next cycle, 2.56 ns late, beyond the
        event capture bound.
      - Serious
      - Captures stay flip-flops.
-     - Open until the RTL lands
+     - Top-level storage_capture (CAPTURE in every cycle across a second rollover and during a slew) and
+       storage_event_step
    * - 8
      - The strobe target is an accumulator. As a latch bank its data would be its own output plus the period,
        a loop while the bank is open.
      - Serious
      - The running targets stay flip-flops.
-     - Open until the RTL lands
+     - Top-level storage_strobe_min (32 ns period, at least 100 pulses across a second rollover)
    * - 9
      - A receive reset in the cycle after a mailbox write. If the reset dropped a write whose enable had
        been registered, the row would keep the previous entry, which the core would then queue again.
      - Serious
-     - agr_latch_bank drops a write only through its registered enable, so a write whose enable was
-       registered before the reset completes.
-     - Open until the RTL lands
+     - agr_latch_bank drops a write only through its registered enable, so a write whose enable was registered
+       before the reset completes. The only latch bank of the change is the core copy of each mailbox, written
+       from the receive copy while the handshake holds it.
+     - tb_agr_latch_bank, formal-latch_bank-data, formal-mailbox-prove and top-level storage_mailbox_reset
+       (receive reset 0 to 40 cycles after a queued frame's start)
    * - 10
      - A late copy of a dropped commit may read the shadow while software writes it, so an assertion that a
        settings bank is never written while the other side reads it fails in a legal sequence.
      - Minor
-     - The assertion is conditioned on the commit being in progress. The late copy is already handled as
-       invalid within six receive cycles.
-     - Open until the RTL lands
+     - The receive copies of the settings stay registers. A latch version kept the data-hold assertion
+       from holding in top-level commit_late_copy, and its latency and gain shifts missed the clock.
+     - Top-level commit_late_copy
    * - 11
      - The cell budget of the note relies on about 1,045 cells that no lever removes (the queue with its
        mailboxes, whose storage is already gated, and the followers), which puts the planned total at about
        60,545.
      - Serious
-     - Each block's change is measured by synthesis before it is adopted, and the figures are given in
-       section 6.1.
+     - Each block's change was measured by synthesis before it was adopted. The measured figures are in the
+       README and the misses in the known-issues list.
      - make synth
    * - 12
      - The flip-flop margin is used up once the handshake flip-flops of the mailboxes and agr_rxcfg, the
