@@ -69,7 +69,6 @@ module agr_place
   localparam qpos_t ORIGIN_SPAN = qpos_t'(PTP_ORIGIN_BYTES - 1 + FCS_BYTES);
   localparam qpos_t TRAILER_SPAN = qpos_t'(1 + FCS_BYTES);
   localparam qpos_t NEXT_WORD = qpos_t'(LANES);
-  localparam logic [BYTE_W-1:0] TWO_STEP_MASK = BYTE_W'(1) << TWO_STEP_BIT;
   localparam int PTP_LANE_LOW = 2;
   localparam int PTP_LANE_HIGH = 6;
   localparam int CORR_LAST = PTP_CORR + PTP_CORR_BYTES - 1;
@@ -148,8 +147,6 @@ module agr_place
 
   logic        hdr_upper;
   logic        upper_r;
-  (* keep *)logic upper_mask_r;
-  (* keep *)logic upper_data_r;
   widx_t       rel_next;
   widx_t       widx_next;
   widx_t       flags_word;
@@ -159,9 +156,6 @@ module agr_place
   logic  [2:0] flags_lane;
   logic  [2:0] corr_lane;
   logic  [2:0] origin_lane;
-  logic  [2:0] flags_mask_lane;
-  logic  [2:0] corr_mask_lane;
-  logic  [2:0] origin_mask_lane;
   widx_t       csum_second;
   logic        step;
 
@@ -197,8 +191,6 @@ module agr_place
 
   always_ff @(posedge i_clk) begin
     upper_r          <= hdr_upper;
-    upper_mask_r     <= hdr_upper;
-    upper_data_r     <= hdr_upper;
     at_check_r       <= step && (rel_next == check_word);
     at_flags_r       <= step && (rel_next == flags_word);
     at_corr_r        <= step && (rel_next == corr_word);
@@ -217,16 +209,8 @@ module agr_place
   end
 
   assign flags_lane  = field_lane(upper_r, PTP_FLAGS);
-  assign corr_lane   = field_lane(upper_data_r, PTP_CORR);
-  assign origin_lane = field_lane(upper_data_r, PTP_ORIGIN);
-
-  // The header lane is kept three times. The copies above steer the flags
-  // byte and the byte shifts of the field values, and this one the checks and
-  // the lane masks, so none carries the fan-out of another ahead of the FCS
-  // fold.
-  assign flags_mask_lane  = field_lane(upper_mask_r, PTP_FLAGS);
-  assign corr_mask_lane   = field_lane(upper_mask_r, PTP_CORR);
-  assign origin_mask_lane = field_lane(upper_mask_r, PTP_ORIGIN);
+  assign corr_lane   = field_lane(upper_r, PTP_CORR);
+  assign origin_lane = field_lane(upper_r, PTP_ORIGIN);
 
   // ==========================================================================
   // Field checks
@@ -282,7 +266,7 @@ module agr_place
     return span_mask(qpos_t'(lane), qpos_t'(lane) + HDR_TO_FLAGS_END);
   endfunction
 
-  assign head_mask = head_span(csum_lead, flags_mask_lane);
+  assign head_mask = head_span(csum_lead, flags_lane);
 
   // The line moves on by one word every cycle, so the control bits of R4..R1
   // are those that R5..R2 hold in the next cycle. The checks are made on them
@@ -372,13 +356,22 @@ module agr_place
   // ==========================================================================
   // Placement
   // ==========================================================================
+  // A field byte reaches a lane from the first or the second field word, with
+  // the header in lane 2 or 6, so a lane takes at most four sources for each
+  // field. Field words and lanes never coincide, so every source is picked
+  // by its own select.
+  localparam int CORR_LANE_LOW = (PTP_LANE_LOW + PTP_CORR) % LANES;
+  localparam int CORR_LANE_HIGH = (PTP_LANE_HIGH + PTP_CORR) % LANES;
+  localparam int ORIGIN_LANE_LOW = (PTP_LANE_LOW + PTP_ORIGIN) % LANES;
+  localparam int ORIGIN_LANE_HIGH = (PTP_LANE_HIGH + PTP_ORIGIN) % LANES;
+  localparam int FLAGS_LANE_LOW = (PTP_LANE_LOW + PTP_FLAGS) % LANES;
+  localparam int FLAGS_LANE_HIGH = (PTP_LANE_HIGH + PTP_FLAGS) % LANES;
+
   logic   [  DATA_W-1:0] corr_source;
-  logic   [  DATA_W-1:0] corr_lanes;
   logic   [  DATA_W-1:0] direct_source;
   lanes_t                direct_mask;
   lanes_t                new_lanes;
   logic   [ORIGIN_W-1:0] origin_value;
-  logic   [2*DATA_W-1:0] origin_lanes;
   logic                  place_corr;
   logic                  place_corr_next;
   logic                  place_flags;
@@ -387,36 +380,31 @@ module agr_place
   logic                  place_csum;
   logic                  csum_first_here;
   logic                  csum_second_here;
+  logic   [1:0][1:0]     corr_pick;
+  logic   [1:0][1:0]     origin_pick;
+  logic   [1:0]          flags_pick;
   lanes_t                corr_mask;
   lanes_t                origin_mask;
+  lanes_t                flags_mask;
+  lanes_t                taken;
   lanes_t                csum_mask;
+  lanes_t                keep;
+  lanes_t                keep_flags;
+  lanes_t                hold;
+  lanes_t                hold_flags;
+  logic   [  DATA_W-1:0] keep_bits;
+  logic   [  DATA_W-1:0] hold_bits;
+  logic   [  DATA_W-1:0] new_bits;
+  logic   [    BYTE_W-1:0] csum_even;
+  logic   [    BYTE_W-1:0] csum_odd;
+  (* keep *)logic [DATA_W-1:0] near_bytes;
+  (* keep *)logic [DATA_W-1:0] origin_bytes;
   (* keep *)lanes_t      field_mask;
   (* keep *)lanes_t      edit_lanes;
   (* keep *)lanes_t      direct_lanes;
-  (* keep *)logic [DATA_W-1:0] new_data;
 
   assign corr_source = swap_bytes(i_corr_held);
-  assign corr_lanes = DATA_W'({corr_source, corr_source} << (BYTE_W * corr_lane) >> DATA_W);
-
-  // The L2 sum of this cycle bypasses the FCS unit and joins R6 behind it,
-  // so the adder never feeds the FCS fold. It never shares a word with the
-  // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
-  // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
-  assign direct_source = swap_bytes(i_corr_sum);
-  assign direct_lanes = (place_corr && compute_l2_long) ? corr_mask : '0;
-  assign direct_mask = lead_long ? direct_lanes : '0;
-  assign o_direct = corr_lane[2] ? direct_source << (BYTE_W * 6) : direct_source << (BYTE_W * 2);
-  assign o_direct_mask = direct_mask;
-
   assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
-
-  always_comb begin
-    origin_lanes = '0;
-    for (int index = 0; index < PTP_ORIGIN_BYTES; index++) begin
-      origin_lanes[BYTE_W*index+:BYTE_W] = origin_value[ORIGIN_W-BYTE_W*(index+1)+:BYTE_W];
-    end
-    origin_lanes = origin_lanes << (BYTE_W * origin_lane);
-  end
 
   // The places below take frame byte 63 as entered. Without it no field is
   // placed (no field has passed), so the input word joins at the lane masks
@@ -432,48 +420,104 @@ module agr_place
   assign csum_second_here = i_out_data && at_csum_second_r;
   assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped_long);
 
+  // field word and header lane, [word][upper]
+  assign corr_pick[0] = {place_corr && upper_r, place_corr && !upper_r};
+  assign corr_pick[1] = {place_corr_next && upper_r, place_corr_next && !upper_r};
+  assign origin_pick[0] = {place_origin && upper_r, place_origin && !upper_r};
+  assign origin_pick[1] = {place_origin_next && upper_r, place_origin_next && !upper_r};
+  assign flags_pick = {place_flags && upper_r, place_flags && !upper_r};
+
+  always_comb begin
+    corr_mask = '0;
+    origin_mask = '0;
+    near_bytes = '0;
+    origin_bytes = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int word = 0; word < 2; word++) begin
+        for (int upper = 0; upper < 2; upper++) begin
+          int corr_index;
+          int origin_index;
+
+          corr_index = LANES * word + lane - (upper != 0 ? CORR_LANE_HIGH : CORR_LANE_LOW);
+          origin_index = LANES * word + lane - (upper != 0 ? ORIGIN_LANE_HIGH : ORIGIN_LANE_LOW);
+          if (corr_index >= 0 && corr_index < PTP_CORR_BYTES) begin
+            corr_mask[lane] = corr_mask[lane] | corr_pick[word][upper];
+            near_bytes[BYTE_W*lane+:BYTE_W] = near_bytes[BYTE_W*lane+:BYTE_W] |
+                ({BYTE_W{corr_pick[word][upper]}} & corr_source[BYTE_W*corr_index+:BYTE_W]);
+          end
+          if (origin_index >= 0 && origin_index < PTP_ORIGIN_BYTES) begin
+            origin_mask[lane] = origin_mask[lane] | origin_pick[word][upper];
+            origin_bytes[BYTE_W*lane+:BYTE_W] = origin_bytes[BYTE_W*lane+:BYTE_W] |
+                ({BYTE_W{origin_pick[word][upper]}} &
+                 origin_value[ORIGIN_W-BYTE_W*(origin_index+1)+:BYTE_W]);
+          end
+        end
+      end
+      near_bytes[BYTE_W*lane+:BYTE_W] = near_bytes[BYTE_W*lane+:BYTE_W] |
+          ({BYTE_W{csum_mask[lane]}} & (lane % 2 == 0 ? csum_even : csum_odd));
+    end
+  end
+
+  always_comb begin
+    flags_mask = '0;
+    flags_mask[FLAGS_LANE_LOW] = flags_pick[0];
+    flags_mask[FLAGS_LANE_HIGH] = flags_pick[1];
+  end
+
+  assign taken = corr_mask | origin_mask | flags_mask;
+
+  // The checksum bytes give way to the other fields, since their place comes
+  // from the descriptor alone. Its high byte lands on a lane of the parity of
+  // csum_lane and its low byte on the other parity.
   always_comb begin
     csum_mask = '0;
     if (csum_first_here) csum_mask[csum_lane] = 1'b1;
     if (csum_second_here) csum_mask[csum_lane+1'b1] = 1'b1;
-    csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
-
-    corr_mask = '0;
-    if (place_corr) corr_mask = lanes_from(corr_mask_lane);
-    if (place_corr_next) corr_mask = lanes_below({1'b0, corr_mask_lane});
-
-    origin_mask = '0;
-    if (place_origin) origin_mask = lanes_from(origin_mask_lane);
-    if (place_origin_next) origin_mask = lanes_below({1'b0, origin_mask_lane} + 4'd2);
+    csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl & ~taken) : '0;
   end
 
+  assign csum_even = csum_lane[0] ? i_csum_value[7:0] : i_csum_value[15:8];
+  assign csum_odd  = csum_lane[0] ? i_csum_value[15:8] : i_csum_value[7:0];
+
+  // The flagField lane keeps its old byte but twoStepFlag. The edit word
+  // holds the old byte wherever the new one is not placed.
+  assign keep       = ~(taken | csum_mask);
+  assign keep_flags = keep | flags_mask;
+  assign hold       = keep | ~new_lanes;
+  assign hold_flags = keep_flags | ~new_lanes;
+
   always_comb begin
-    new_data = word_r5.data;
+    for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      if (bit_index % BYTE_W == TWO_STEP_BIT) begin
+        keep_bits[bit_index] = keep[bit_index/BYTE_W];
+        hold_bits[bit_index] = hold[bit_index/BYTE_W];
+      end else begin
+        keep_bits[bit_index] = keep_flags[bit_index/BYTE_W];
+        hold_bits[bit_index] = hold_flags[bit_index/BYTE_W];
+      end
+      new_bits[bit_index] = new_lanes[bit_index/BYTE_W];
+    end
+  end
+
+  // The L2 sum of this cycle bypasses the FCS unit and joins R6 behind it,
+  // so the adder never feeds the FCS fold. It never shares a word with the
+  // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
+  // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
+  assign direct_source = swap_bytes(i_corr_sum);
+  always_comb begin
+    direct_lanes = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (csum_mask[lane]) begin
-        new_data[BYTE_W*lane+:BYTE_W] =
-            (csum_first_here && (lane == int'(csum_lane))) ?
-            i_csum_value[15:8] : i_csum_value[7:0];
-      end
-      if (corr_mask[lane]) begin
-        new_data[BYTE_W*lane+:BYTE_W] = corr_lanes[BYTE_W*lane+:BYTE_W];
-      end
-      if (origin_mask[lane]) begin
-        new_data[BYTE_W*lane+:BYTE_W] =
-            place_origin ? origin_lanes[BYTE_W*lane+:BYTE_W] :
-            origin_lanes[DATA_W+BYTE_W*lane+:BYTE_W];
-      end
+      if (lane >= CORR_LANE_HIGH) direct_lanes[lane] = place_corr;
+      else if (lane >= CORR_LANE_LOW) direct_lanes[lane] = place_corr && !upper_r;
     end
-    if (place_flags) begin
-      new_data[BYTE_W*flags_lane+:BYTE_W] =
-          word_r5.data[BYTE_W*flags_lane+:BYTE_W] & ~TWO_STEP_MASK;
-    end
+    direct_lanes = compute_l2_long ? direct_lanes : '0;
   end
+  assign direct_mask = lead_long ? direct_lanes : '0;
+  assign o_direct = upper_r ? direct_source << (BYTE_W * CORR_LANE_HIGH) :
+      direct_source << (BYTE_W * CORR_LANE_LOW);
+  assign o_direct_mask = direct_mask;
 
-  always_comb begin
-    field_mask = csum_mask | corr_mask | origin_mask;
-    if (place_flags) field_mask[flags_mask_lane] = 1'b1;
-  end
+  assign field_mask = taken | csum_mask;
 
   // the direct lanes keep their old bytes here and reach R6 behind the FCS unit
   assign edit_lanes  = field_mask & ~direct_lanes;
@@ -483,14 +527,12 @@ module agr_place
   // Early copy for the FCS word, from the registered part of the byte-63
   // decision only. It differs from the edit word only before byte 63 has
   // entered, and no FCS word is in R5 then.
-  assign o_fold_data  = new_data;
+  assign o_fold_data  = near_bytes | origin_bytes | (word_r5.data & keep_bits);
   assign o_fold_lanes = i_long_base ? edit_lanes : '0;
 
   always_comb begin
     o_edit = word_r5;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (new_lanes[lane]) o_edit.data[BYTE_W*lane+:BYTE_W] = new_data[BYTE_W*lane+:BYTE_W];
-    end
+    o_edit.data = ((near_bytes | origin_bytes) & new_bits) | (word_r5.data & hold_bits);
   end
 
   // ==========================================================================
@@ -509,8 +551,7 @@ module agr_place
   lanes_t origin_old_lanes;
 
   assign wrote_now = wrote_r || (o_edit_mask != '0);
-  assign corr_done_now = corr_done_r || (lead_long && place_corr && (corr_mask_lane == '0)) ||
-      place_corr_next;
+  assign corr_done_now = corr_done_r || place_corr_next;
   assign insert_done_now = insert_done_r || place_origin_next;
 
   // UDP/IPv4 insertion takes the old originTimestamp as zero in the checksum
@@ -625,9 +666,6 @@ module agr_place
   always_ff @(posedge i_clk) begin
     first_word <= i_out_sof;
   end
-
-  a_upper_copy :
-  assert property (upper_mask_r == upper_r && upper_data_r == upper_r);
 
   a_positions :
   assert property (edit_en && i_out_data && !first_word |-> upper_r == hdr_upper &&
