@@ -148,7 +148,8 @@ module agr_place
   logic        hdr_upper;
   logic        upper_r;
   widx_t       rel_next;
-  widx_t       widx_next;
+  widx_t       csum_word;
+  logic  [WIDX_W:0] csum_ahead;
   widx_t       flags_word;
   widx_t       corr_word;
   widx_t       origin_word;
@@ -156,17 +157,14 @@ module agr_place
   logic  [2:0] flags_lane;
   logic  [2:0] corr_lane;
   logic  [2:0] origin_lane;
-  widx_t       csum_second;
   logic        step;
 
   always_comb begin
     hdr_upper   = lead_desc.ptp_off[2];
     rel_next    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]) + 1'b1;
-    widx_next   = i_out_widx + 1'b1;
     flags_word  = field_word(hdr_upper, PTP_FLAGS);
     corr_word   = field_word(hdr_upper, PTP_CORR);
     origin_word = field_word(hdr_upper, PTP_ORIGIN);
-    csum_second = widx_t'((lead_desc.csum_off + 1'b1) >> 3);
     // the IPv4 checksum leaves one word ahead of the flags and is checked there
     check_word  = desc_csum_lead ? flags_word - 1'b1 : flags_word;
   end
@@ -177,7 +175,6 @@ module agr_place
   // The word index saturates, so no position is found after the last word
   // below saturation, and a trailer there is met once.
   logic at_check_r;
-  logic at_flags_r;
   logic at_corr_r;
   logic at_corr_next_r;
   logic at_origin_r;
@@ -189,22 +186,30 @@ module agr_place
 
   assign step = i_out_data && (i_out_widx != '1);
 
+  // Words from the next one to the checksum word, once for the three
+  // checksum positions. The second checksum byte is a word later when the
+  // first sits in lane 7.
+  logic [2:0] csum_off_lane;
+
+  assign csum_word     = lead_desc.csum_off[LOFF_W-1:3];
+  assign csum_off_lane = lead_desc.csum_off[2:0];
+  assign csum_ahead    = {1'b0, csum_word} - {1'b0, i_out_widx} - 1'b1;
+
   always_ff @(posedge i_clk) begin
     upper_r          <= hdr_upper;
     at_check_r       <= step && (rel_next == check_word);
-    at_flags_r       <= step && (rel_next == flags_word);
     at_corr_r        <= step && (rel_next == corr_word);
     at_corr_next_r   <= step && (rel_next == corr_word + 1'b1);
     at_origin_r      <= step && (rel_next == origin_word);
     at_origin_next_r <= step && (rel_next == origin_word + 1'b1);
     at_udp_add_r     <= step &&
         (rel_next == field_word(hdr_upper, CORR_LAST) - widx_t'(LINE_STAGES));
-    at_csum_r        <= step && (widx_next == lead_desc.csum_off[LOFF_W-1:3]);
-    at_csum_second_r <= step && (widx_next == csum_second);
+    at_csum_r        <= step && (csum_ahead[WIDX_W-1:0] == '0);
+    at_csum_second_r <= step && (csum_ahead[WIDX_W-1:0] == ((csum_off_lane == '1) ? '1 : '0));
     if (i_out_sof) begin
       below_csum_r <= 1'b1;
     end else if (step) begin
-      below_csum_r <= widx_next < lead_desc.csum_off[LOFF_W-1:3];
+      below_csum_r <= !csum_ahead[WIDX_W] && (csum_ahead[WIDX_W-1:0] != '0);
     end
   end
 
@@ -295,7 +300,7 @@ module agr_place
   end
 
   assign at_check = i_out_data && at_check_r;
-  assign at_flags = i_out_data && at_flags_r;
+  assign at_flags = i_out_data && at_corr_r;
   assign at_corr = i_out_data && at_corr_r;
   assign at_corr_next = i_out_data && at_corr_next_r;
   assign at_origin = i_out_data && at_origin_r;
@@ -669,7 +674,7 @@ module agr_place
 
   a_positions :
   assert property (edit_en && i_out_data && !first_word |-> upper_r == hdr_upper &&
-                   at_check_r == (rel_now == check_word) && at_flags_r == (rel_now == flags_word) &&
+                   at_check_r == (rel_now == check_word) && at_corr_r == (rel_now == flags_word) &&
                    at_corr_r == (rel_now == corr_word) &&
                    at_corr_next_r == (rel_now == corr_word + 1'b1) &&
                    at_origin_r == (rel_now == origin_word) &&
