@@ -147,7 +147,7 @@ module agr_place
 
   logic        hdr_upper;
   logic        upper_r;
-  widx_t       rel_next;
+  widx_t       rel_word;
   widx_t       csum_word;
   logic  [WIDX_W:0] csum_ahead;
   widx_t       flags_word;
@@ -161,7 +161,7 @@ module agr_place
 
   always_comb begin
     hdr_upper   = lead_desc.ptp_off[2];
-    rel_next    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]) + 1'b1;
+    rel_word    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]);
     flags_word  = field_word(hdr_upper, PTP_FLAGS);
     corr_word   = field_word(hdr_upper, PTP_CORR);
     origin_word = field_word(hdr_upper, PTP_ORIGIN);
@@ -197,13 +197,13 @@ module agr_place
 
   always_ff @(posedge i_clk) begin
     upper_r          <= hdr_upper;
-    at_check_r       <= step && (rel_next == check_word);
-    at_corr_r        <= step && (rel_next == corr_word);
-    at_corr_next_r   <= step && (rel_next == corr_word + 1'b1);
-    at_origin_r      <= step && (rel_next == origin_word);
-    at_origin_next_r <= step && (rel_next == origin_word + 1'b1);
+    at_check_r       <= step && (rel_word == check_word - 1'b1);
+    at_corr_r        <= step && (rel_word == corr_word - 1'b1);
+    at_corr_next_r   <= step && (rel_word == corr_word);
+    at_origin_r      <= step && (rel_word == origin_word - 1'b1);
+    at_origin_next_r <= step && (rel_word == origin_word);
     at_udp_add_r     <= step &&
-        (rel_next == field_word(hdr_upper, CORR_LAST) - widx_t'(LINE_STAGES));
+        (rel_word == field_word(hdr_upper, CORR_LAST) - widx_t'(LINE_STAGES + 1));
     at_csum_r        <= step && (csum_ahead[WIDX_W-1:0] == '0);
     at_csum_second_r <= step && (csum_ahead[WIDX_W-1:0] == ((csum_off_lane == '1) ? '1 : '0));
     if (i_out_sof) begin
