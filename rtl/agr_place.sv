@@ -161,7 +161,8 @@ module agr_place
 
   always_comb begin
     hdr_upper   = lead_desc.ptp_off[2];
-    rel_word    = i_out_widx - widx_t'(lead_desc.ptp_off[7:3]);
+    // both differences take the complemented word index, as widx - p = ~(~widx + p)
+    rel_word    = ~(~i_out_widx + widx_t'(lead_desc.ptp_off[7:3]));
     flags_word  = field_word(hdr_upper, PTP_FLAGS);
     corr_word   = field_word(hdr_upper, PTP_CORR);
     origin_word = field_word(hdr_upper, PTP_ORIGIN);
@@ -193,7 +194,7 @@ module agr_place
 
   assign csum_word     = lead_desc.csum_off[LOFF_W-1:3];
   assign csum_off_lane = lead_desc.csum_off[2:0];
-  assign csum_ahead    = {1'b0, csum_word} - {1'b0, i_out_widx} - 1'b1;
+  assign csum_ahead    = {1'b0, csum_word} + {1'b1, ~i_out_widx};
 
   always_ff @(posedge i_clk) begin
     upper_r          <= hdr_upper;
@@ -471,14 +472,14 @@ module agr_place
 
   assign taken = corr_mask | origin_mask | flags_mask;
 
-  // The checksum bytes give way to the other fields, since their place comes
-  // from the descriptor alone. Its high byte lands on a lane of the parity of
-  // csum_lane and its low byte on the other parity.
+  // The checksum or trailer lies outside the PTP fields that are placed, so
+  // its bytes need no priority over them. Its high byte lands on a lane of
+  // the parity of csum_lane and its low byte on the other parity.
   always_comb begin
     csum_mask = '0;
     if (csum_first_here) csum_mask[csum_lane] = 1'b1;
     if (csum_second_here) csum_mask[csum_lane+1'b1] = 1'b1;
-    csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl & ~taken) : '0;
+    csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
   end
 
   assign csum_even = csum_lane[0] ? i_csum_value[7:0] : i_csum_value[15:8];
@@ -638,10 +639,10 @@ module agr_place
   a_edit_on_data :
   assert property ((o_edit_mask & word_r5.ctrl) == '0);
 
-  // edited fields do not overlap
+  // edited fields do not overlap, so no field byte needs priority over another
   a_fields_disjoint :
-  assert property ((corr_mask & origin_mask) == '0 && (corr_mask & csum_mask) == '0 &&
-                   (origin_mask & csum_mask) == '0);
+  assert property ((corr_mask & origin_mask) == '0 && ((corr_mask | origin_mask) & flags_mask) == '0 &&
+                   (csum_mask & taken) == '0);
 
   // the direct sum starts at lane 6 or 2
   a_direct_lanes :
