@@ -77,14 +77,6 @@ module agr_place
     return (window_t'('1) << first) & (window_t'('1) >> (QPOS_W'(WIN_LANES - 1) - last));
   endfunction
 
-  function automatic lanes_t lanes_from(logic [2:0] first);
-    return lanes_t'('1) << first;
-  endfunction
-
-  function automatic lanes_t lanes_below(logic [3:0] limit);
-    return lanes_t'((9'd1 << limit) - 9'd1);
-  endfunction
-
   gmii_word_t word_r2;
   gmii_word_t word_r4;
   gmii_word_t word_r5;
@@ -148,8 +140,6 @@ module agr_place
   logic        hdr_upper;
   logic        upper_r;
   widx_t       rel_word;
-  widx_t       csum_word;
-  logic  [WIDX_W:0] csum_ahead;
   widx_t       flags_word;
   widx_t       corr_word;
   widx_t       origin_word;
@@ -161,7 +151,7 @@ module agr_place
 
   always_comb begin
     hdr_upper   = lead_desc.ptp_off[2];
-    // both differences take the complemented word index, as widx - p = ~(~widx + p)
+    // written as ~(~widx + p) to share the complemented index with csum_ahead
     rel_word    = ~(~i_out_widx + widx_t'(lead_desc.ptp_off[7:3]));
     flags_word  = field_word(hdr_upper, PTP_FLAGS);
     corr_word   = field_word(hdr_upper, PTP_CORR);
@@ -187,10 +177,12 @@ module agr_place
 
   assign step = i_out_data && (i_out_widx != '1);
 
-  // Words from the next one to the checksum word, once for the three
+  // The distance from the next word to the checksum word serves all three
   // checksum positions. The second checksum byte is a word later when the
   // first sits in lane 7.
-  logic [2:0] csum_off_lane;
+  widx_t             csum_word;
+  logic        [2:0] csum_off_lane;
+  logic [WIDX_W:0]   csum_ahead;
 
   assign csum_word     = lead_desc.csum_off[LOFF_W-1:3];
   assign csum_off_lane = lead_desc.csum_off[2:0];
@@ -401,13 +393,13 @@ module agr_place
   logic   [  DATA_W-1:0] keep_bits;
   logic   [  DATA_W-1:0] hold_bits;
   logic   [  DATA_W-1:0] new_bits;
-  logic   [    BYTE_W-1:0] csum_even;
-  logic   [    BYTE_W-1:0] csum_odd;
+  logic   [  BYTE_W-1:0] csum_even;
+  logic   [  BYTE_W-1:0] csum_odd;
   (* keep *)logic [DATA_W-1:0] near_bytes;
   (* keep *)logic [DATA_W-1:0] origin_bytes;
-  (* keep *)lanes_t      field_mask;
-  (* keep *)lanes_t      edit_lanes;
-  (* keep *)lanes_t      direct_lanes;
+  lanes_t                field_mask;
+  lanes_t                edit_lanes;
+  lanes_t                direct_lanes;
 
   assign corr_source = swap_bytes(i_corr_held);
   assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
