@@ -180,9 +180,9 @@ module agr_place
   // The distance from the next word to the checksum word serves all three
   // checksum positions. The second checksum byte is a word later when the
   // first sits in lane 7.
-  widx_t             csum_word;
-  logic        [2:0] csum_off_lane;
-  logic [WIDX_W:0]   csum_ahead;
+  widx_t           csum_word;
+  logic      [2:0] csum_off_lane;
+  logic [WIDX_W:0] csum_ahead;
 
   assign csum_word     = lead_desc.csum_off[LOFF_W-1:3];
   assign csum_off_lane = lead_desc.csum_off[2:0];
