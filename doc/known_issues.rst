@@ -140,10 +140,15 @@ The checks below are narrower than their names suggest, or were not run in full.
        crossing). make formal also runs the MAX_VLAN 0 byte
        proofs to depth 30, which did not finish on the final design.
    * - Flip-flop models in the proofs
-     - The proofs read flip-flop models of agr_bank and of the latch array behind agr_ram. make formal-ci
-       proves each model equal to its RTL, latches and clock gates included, without a bound, for a 2-bit
-       bank with and without reset and for 2-bit register files of 3 and 4 rows, with inputs that change
-       only after a rising edge. Larger sizes rest on the same argument repeated bit by bit and row by row.
+     - The proofs read flip-flop models of agr_bank, of agr_latch_bank and of the latch array behind
+       agr_ram. make formal-ci proves each model equal to its RTL, latches and clock gates included, without
+       a bound, for a 2-bit bank with and without reset, a 2-bit latch bank and 2-bit register files of 3 and
+       4 rows, with inputs that change only after a rising edge. Larger sizes rest on the same argument
+       repeated bit by bit and row by row. The latch bank's model takes the word at the enable edge, which
+       equals the latches at every rising edge only while the writer holds the data through the next cycle.
+       The proof assumes that hold, and the mailbox proof asserts it for the core copy. A reader in another
+       clock domain sees the latches change half a cycle before the model does. The only latch bank, the
+       core copy of each mailbox, has core-domain readers only.
    * - Mailbox crossing (make formal-ci)
      - One agr_tsq_mailbox is proved at its ports without a bound, with both clocks in a multi-clock model.
        Only SEQ_ID bit 0 and correction bit 8 are driven and the other data bits are tied low. This is
@@ -199,13 +204,29 @@ The checks below are narrower than their names suggest, or were not run in full.
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
        count. A larger TF_LOCK_BOUND is needed with slower gains.
-   * - Early copy of the FCS word
-     - The FCS unit takes every new byte from R6 a cycle late, and the new bytes of the FCS word from an early
-       copy that leaves out the late check of frame byte 63. That the copy equals the edit word in every FCS
-       word is asserted in simulation only.
+   * - Early copy of the edit word
+     - The FCS unit takes the new bytes of lanes 0 to 3 of every word, and those of the FCS word, from an
+       early copy of the edit word that leaves out the late check of frame byte 63. The other new bytes and
+       the bits that the late check can change come from R6 a cycle late. That the copy equals the edit word
+       on every bit taken from it in an edited frame is asserted in simulation only.
+   * - Field lanes in agr_place
+     - The placement of the checksum or trailer bytes gives no way to the other fields, because the parser
+       puts the IPv4 checksum at H−2 and the IPv6 trailer at H+44 or later. That no two fields share a lane
+       is asserted in simulation only, because the assertions of agr_place are not in the formal runs.
+   * - Ingress operand in the top-level harness
+     - The harness derives the follower value of each ingress frame from the correctionField that the
+       design writes, so a constant error of the ingress operand below one receive cycle would be absorbed
+       there. It is bounded by the accuracy tests, and on ingress the checksum, the trailer and the
+       asymmetry-only cases are still checked against the model.
+   * - Latch rows read at an opening edge
+     - The elaboration warns that a row of the queue's register file or a latch bank may open at an edge
+       where a register reads it (make elab). tb_agr_ram reads a row in its write cycle and in the next cycle,
+       before and after the row opens, and tb_agr_latch_bank reads a bank in its enable cycle and the two
+       after, from its own clock domain and from another, in both simulators.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
-       uses both waivers. M023 is proved equal to the product without a bound.
+       uses both waivers. M023, which was proved equal to the product, left the table with its line when the
+       checksum unit was rewritten.
    * - Two area changes of agr_phc
      - The rate-write compare and the seconds sum of agr_phc were changed for area and rest on tb_agr_phc
        and its assertions. The equivalence checker could not settle the rate-write change either way.
