@@ -360,6 +360,9 @@ module agr_place
   // by its own select.
   localparam int CORR_LANE_LOW = (PTP_LANE_LOW + PTP_CORR) % LANES;
   localparam int CORR_LANE_HIGH = (PTP_LANE_HIGH + PTP_CORR) % LANES;
+  localparam int DIRECT_LOW_W = BYTE_W * CORR_LANE_LOW;
+  localparam int DIRECT_MID_W = BYTE_W * (CORR_LANE_HIGH - CORR_LANE_LOW);
+  localparam int DIRECT_HIGH_W = DATA_W - BYTE_W * CORR_LANE_HIGH;
   localparam int ORIGIN_LANE_LOW = (PTP_LANE_LOW + PTP_ORIGIN) % LANES;
   localparam int ORIGIN_LANE_HIGH = (PTP_LANE_HIGH + PTP_ORIGIN) % LANES;
   localparam int FLAGS_LANE_LOW = (PTP_LANE_LOW + PTP_FLAGS) % LANES;
@@ -511,8 +514,14 @@ module agr_place
     direct_lanes = compute_l2_long ? direct_lanes : '0;
   end
   assign direct_mask = lead_long ? direct_lanes : '0;
-  assign o_direct = upper_r ? direct_source << (BYTE_W * CORR_LANE_HIGH) :
-      direct_source << (BYTE_W * CORR_LANE_LOW);
+
+  // Lanes outside the direct mask are left to whatever source costs least,
+  // since R6 takes the masked lanes only. Only lanes 6 and 7 need a select.
+  assign o_direct = {
+    upper_r ? direct_source[0+:DIRECT_HIGH_W] : direct_source[DIRECT_MID_W+:DIRECT_HIGH_W],
+    direct_source[0+:DIRECT_MID_W],
+    direct_source[DATA_W-DIRECT_LOW_W+:DIRECT_LOW_W]
+  };
   assign o_direct_mask = direct_mask;
 
   assign field_mask = taken | csum_mask;
