@@ -577,3 +577,80 @@ recomputed its budget. The last column names the test or run that covers each fi
      - Serious
      - As for row 11.
      - make synth
+
+Figures of the area closure
+===========================
+
+Each lever was measured by synthesis on its own branch before it was merged. The table below gives the
+cells and flip-flops of the blocks it touched, from make synth-path (one egress path, units kept apart) or
+make synth (default build), before and after. Synthesis draws every block anew when any block changes, so
+blocks that a lever did not touch move by up to about 100 cells between runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Lever
+     - Make target
+     - Before
+     - After
+   * - Checksum and trailer by residues (agr_csum)
+     - make synth-path
+     - 878 cells, 31 flip-flops
+     - 582 cells, 39 flip-flops
+   * - Egress hint in the operand, one carry-save level in the field add (agr_tscalc and agr_edit)
+     - make synth-path
+     - 2,245 cells, 335 flip-flops
+     - 2,216 cells, 301 flip-flops
+   * - Lanes 0 to 3 from the early copy of the edit word (agr_fcs)
+     - make synth-path
+     - 1,482 cells, 35 flip-flops
+     - 1,284 cells, 36 flip-flops
+   * - Field bytes from their few sources, one subtraction for the checksum positions (agr_place)
+     - make synth-path, agr_place kept apart
+     - 864 cells, 34 flip-flops
+     - 675 cells, 32 flip-flops
+   * - R6 held inverted, one subtraction for the UDP length checks (agr_path, agr_parse)
+     - make synth-path
+     - 842 and 659 cells
+     - 798 and 605 cells
+   * - Core copy of each mailbox in a latch bank, entries passed inverted (agr_tsq, agr_tsq_mailbox)
+     - make synth
+     - 5,564 cells, 1,144 flip-flops
+     - 5,370 cells, 908 flip-flops, 240 more latches
+   * - Settings held inverted (agr_phc, agr_regs, agr_event)
+     - make synth
+     - 7,052 cells
+     - 6,891 cells
+   * - Watch timer as a shift register (agr_tfwatch in agr_top)
+     - make synth
+     - 404 cells
+     - 299 cells
+
+The levers below were measured and not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lever
+     - Reason
+   * - Terminate of the leaving word carried from the entering tracker
+     - It saved about 35 cells a path for 4 flip-flops, but the unbounded control proof of the ingress path
+       did not finish in 19 minutes with it, against 100 s without it.
+   * - Receive copies of the ingress settings in latches (agr_rxcfg)
+     - The data of a late copy after a dropped commit changes while the latches are open, and the latency
+       and gain shifts behind latches missed the clock by up to 41 ps.
+   * - Receive copy of each mailbox, the queue's holding registers and TSQ_TIME in latches
+     - The path changes its timestamp outputs in the cycle after o_ts_valid, and the head of the queue moves
+       at the pop, so the data is not held while the latches are open.
+   * - Shadows, captures and targets of agr_phc, agr_regs and agr_event in latches
+     - CAPTURE and the event captures take values that change every cycle, the strobe target is an
+       accumulator, APB write data is not held after the access, and the register map gives reset values.
+       An egress latency in latches cost 580 cells in the paths because its adders got half a cycle, and a
+       staging register for the event targets cost 1,430 cells.
+   * - Follower counter held inverted, or its upper part as one carry chain or two incrementers
+     - Each made the follower larger.
+   * - Operand complete at the sample, including the asymmetry and the sign of the action
+     - On egress the messageType, and with it the sign and the asymmetry, can arrive about 19 cycles after
+       the sample (UDP/IPv6 with extension headers), so only the hint joins the operand.

@@ -59,37 +59,42 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 70,694 cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports CELLS cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
        made the queue storage a latch array. A third clocked every register group that loads on a condition
        through a gated bank (agr_bank), moved the event counters into a latch array, took the follower
        settings through the commit handshake and shared the register decode of agr_phc and agr_event
-       (75,880 to 69,867 cells), and its timing repairs added about 2,560, most of them the CRC tree that the
-       FCS unit needs for lanes 0 and 1 of the word in R6 (72,425). A gated bank saves one cell per bit,
-       because the inverter behind the flip-flop's inverted output stays, and a bank with reset saves none.
-       The fourth attempt removed that inverter where a register is copied into another register or drives
-       a port, by holding the value inverted (the core registers of the mailboxes, 1,211 to 729 cells, and
-       the grant and intake stages of the queue), factored the four-byte CRC advances of the FCS unit into
-       a generated table of shared XOR terms (about 95 cells a path), narrowed the gain shifts and the lock
-       compare of the followers (4,281 to 4,081) and rebuilt the slew and residence logic of agr_phc (3,601
-       to 3,371, after its timing repair). The eight paths take 52,586 cells against their budget of 40,000.
+       (75,880 to 69,867 cells), and its timing repairs added about 2,560, most of them a second CRC tree of
+       the FCS unit (72,425). A fourth held values inverted where a register is copied into another register
+       or drives a port, factored the four-byte CRC advances into a generated table, narrowed the follower's
+       gain shifts and rebuilt the slew and residence logic of agr_phc (70,694). The fifth changed the
+       arithmetic and the storage. The checksum and the IPv6 trailer are now updated from a 16-bit residue of
+       the words that enter the correction adder and its count of wraps past 2^64, without the old or new
+       correctionField words (agr_csum 878 to about 580 cells a path). The egress hint joins the operand a
+       cycle after the sample and the field add has one carry-save level. The FCS unit takes lanes 0 to 3 of
+       every word from the early copy of the edit word and advances R6 again on the late bits only (about
+       1,480 to 1,280 cells a path). agr_place selects each field byte from its few sources (864 to 675).
+       The parser shares one subtraction for its UDP length checks, R6 holds its word inverted, the core
+       copy of each mailbox is a latch bank, and the queue, agr_phc, agr_regs, agr_event and the watches
+       hold more values inverted. The eight paths take PATHCELLS cells against their budget of 40,000. Levers
+       that were measured and not kept are listed in section 8 of the design review record.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 11,163 flip-flops and, apart from them, 2,597 latches (2,048 of the queue
-       storage, 384 of the counter storage and 165 of clock gates). The eight paths hold 7,365, of which
-       3,488 are the delay lines and their fill flags. Gating and inverted storage remove no flip-flop, and
-       the flip-flops that remain in the followers, the queue and the mailboxes are the ones that the
-       specification's registers, holding registers and crossings need.
+     - Missed. make synth reports FLOPS flip-flops and, apart from them, LATCHES latches (2,048 of the queue
+       storage, 384 of the counter storage, 240 of the mailboxes' core copies and the rest of clock gates).
+       The eight paths hold PATHFLOPS, of which 3,488 are the delay lines and their fill flags. The latch
+       bank could not take the receive copy of each mailbox, the queue's holding registers, TSQ_TIME, the
+       captures or the APB-written settings and shadows, because their data is not held through the cycle
+       after the write (design review record, section 8).
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps, on
-       clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has 32 ps
-       to spare (the line register of an egress path). The synthesis tool's estimate of the layout misses
-       the clock by 7 ps, on the read of the queue's latch array into o_prdata, which gets half a cycle.
-       Every change of the RTL draws the cells of every block anew, so the result is not robust. Runs of the
-       same RTL at synthesis seeds 0 to 3 (outside the make targets) gave worst flip-flop endpoints from
-       -107 ps to +65 ps. The worst, at seed 1, is the trailer lane of the checksum unit into the line
-       register of an egress path. agr_phc failed at two of those seeds by up to 192 ps before its step flag
-       was copied and its sums were split further, and it kept at least 15 ps at every seed after. The
-       layout of the one-port build meets the clock at both corners (section 3).
+     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is SLACK,
+       on clock-gate latches that borrow time from their open phase. Every change of the RTL draws the cells
+       of every block anew, so the result is not robust. During the fifth area attempt the residence counter
+       of agr_phc, the counter of each follower and the ingress time of the queue each missed the clock by
+       20 to 134 ps in some runs, because synthesis had folded a late carry into the front of an AND chain
+       or a four-term add into two carry chains. Their carry-save levels and group masks are now kept as
+       built. The path from the line register through agr_place and the FCS unit into R6 is the one that
+       still moves most between runs. The layout of the one-port build meets the clock at both corners
+       (section 3).
    * - Budgets of the blocks (make synth, table in the README)
      - The path, the queue with its mailboxes, the followers and agr_phc are over their cell budgets, and
        every block but agr_regs with agr_rxcfg is over its flip-flop budget.
