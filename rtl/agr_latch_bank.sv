@@ -2,7 +2,8 @@
 // agr_latch_bank.sv: one-row latch bank for held state
 // ============================================================================
 module agr_latch_bank #(
-    parameter int WIDTH = 1
+    parameter int WIDTH      = 1,
+    parameter bit CHECK_HOLD = 1'b1
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -51,9 +52,13 @@ module agr_latch_bank #(
   // Assertions
   // ==========================================================================
 `ifndef SYNTHESIS
-  // the written value stays at the input while the latches are open
-  a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en === 1'b1 |=> $stable(i_d));
+  // The written value stays at the input while the latches are open. An owner
+  // that clears CHECK_HOLD must check its own use of a copy written from a
+  // moving input.
+  if (CHECK_HOLD) begin : g_check_hold
+    a_data_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en === 1'b1 |=> $stable(i_d));
+  end
 
   // Sampled at the rising edges, the bank changes only at the edge that ends
   // the cycle after an enabled one, and then to the value of that cycle. The

@@ -102,7 +102,7 @@ module agr_rxcfg
   };
 
   logic        settings_rst_n;
-  logic        captured;
+  logic        captured_r;
   logic        ready_r;
   logic        valid_r;
   logic        valid;
@@ -123,19 +123,116 @@ module agr_rxcfg
           lock_count: i_tf_cfg.lock_count[15:LOCK_LSB]
       };
 
-  agr_sync_hs #(
-      .WIDTH ($bits(rx_cfg_t)),
-      .STAGES(SYNC_STAGES)
-  ) u_cfg_hs (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_data_rst_n(core_rst_n_sync),
-      .i_req       (i_cfg_req),
-      .i_data      (cfg_in),
-      .o_ack       (o_cfg_ack),
-      .o_data      (cfg),
-      .o_captured  (captured)
+  // commit request and acknowledge
+  logic req_sync;
+  logic ack_r;
+  logic load;
+
+  agr_sync #(
+      .WIDTH      (1),
+      .STAGES     (SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_cfg_req),
+      .o_q    (req_sync)
   );
+
+  assign load = req_sync & ~ack_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= req_sync;
+    end
+  end
+
+  // captured_r is the registered enable of the copy bank, and synthesis
+  // merges the two.
+  always_ff @(posedge i_clk) begin
+    if (!settings_rst_n) begin
+      captured_r <= 1'b0;
+    end else begin
+      captured_r <= load;
+    end
+  end
+
+  // The latency feeds the sample adder of the path and the shifts the
+  // follower's loop, which need the whole cycle, so they are registered. The
+  // rest is held in latches. Both take the copy at the same load, so every
+  // register of this domain sees old and new fields change at the same edge.
+  typedef struct packed {
+    latency_t   latency;
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+  } deep_cfg_t;
+
+  typedef struct packed {
+    asym_t                     asym;
+    action_t [EVENT_TYPES-1:0] actions;
+    logic [LOCK_W-1:0]         lock_bound;
+    logic [LOCK_W-1:0]         lock_count;
+  } shallow_cfg_t;
+
+  deep_cfg_t    deep_in;
+  deep_cfg_t    deep_q;
+  shallow_cfg_t shallow_in;
+  shallow_cfg_t shallow_q;
+
+  assign deep_in = '{
+          latency: cfg_in.path.latency,
+          kp_shift: cfg_in.follow.kp_shift,
+          ki_shift: cfg_in.follow.ki_shift
+      };
+
+  assign shallow_in = '{
+          asym: cfg_in.path.asym,
+          actions: cfg_in.path.actions,
+          lock_bound: cfg_in.follow.lock_bound,
+          lock_count: cfg_in.follow.lock_count
+      };
+
+  agr_bank #(
+      .WIDTH($bits(deep_cfg_t))
+  ) u_cfg_deep (
+      .i_clk  (i_clk),
+      .i_rst_n(settings_rst_n),
+      .i_en   (load),
+      .i_d    (deep_in),
+      .o_q    (deep_q)
+  );
+
+  // The core holds the shadow from its request until it has seen the
+  // acknowledge, so the data is settled through the cycle after the load.
+  // A late copy of a dropped commit can meet a shadow write while the
+  // latches are open and keep a mixture of old and new bits. The bank's own
+  // hold check is therefore off, and the checks below show that such a copy
+  // is never used as valid. The copy has no reset and is read only while
+  // valid.
+  agr_latch_bank #(
+      .WIDTH     ($bits(shallow_cfg_t)),
+      .CHECK_HOLD(1'b0)
+  ) u_cfg (
+      .i_clk  (i_clk),
+      .i_rst_n(settings_rst_n),
+      .i_en   (load),
+      .i_d    (shallow_in),
+      .o_q    (shallow_q)
+  );
+
+  always_comb begin
+    cfg.path.latency      = deep_q.latency;
+    cfg.path.asym         = shallow_q.asym;
+    cfg.path.actions      = shallow_q.actions;
+    cfg.follow.kp_shift   = deep_q.kp_shift;
+    cfg.follow.ki_shift   = deep_q.ki_shift;
+    cfg.follow.lock_bound = shallow_q.lock_bound;
+    cfg.follow.lock_count = shallow_q.lock_count;
+  end
+
+  assign o_cfg_ack = ack_r;
 
   always_ff @(posedge i_clk) begin
     if (!hold_rst_n) begin
@@ -152,7 +249,7 @@ module agr_rxcfg
   always_ff @(posedge i_clk) begin
     if (!settings_rst_n) begin
       valid_r <= 1'b0;
-    end else if (captured) begin
+    end else if (captured_r) begin
       valid_r <= 1'b1;
     end
   end
@@ -208,7 +305,51 @@ module agr_rxcfg
   // ==========================================================================
 `ifndef SYNTHESIS
   a_valid_after_capture :
-  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !captured |=> !valid_r);
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !captured_r |=> !valid_r);
+
+  a_ack_follows_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ack_r == $past(req_sync));
+
+  // The copy is written only at a new request, and the core holds the shadow
+  // until it has seen the acknowledge, unless it has raised the invalid
+  // level first.
+  a_copy_once :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) captured_r |-> !load);
+  a_copy_source_held :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n) load |=> $stable(cfg_in) || i_cfg_invalid);
+
+  // Mixed latch copy
+  // A copy whose source moved while its latches were open comes only from a
+  // dropped commit (a_copy_source_held). Valid must be low from the fifth
+  // cycle after its load until a later copy replaces it. The state below
+  // serves the check only.
+  localparam int LATE_COPY_CYCLES = 5;
+
+  shallow_cfg_t shallow_load_r;
+  logic         mixed_r;
+  logic [2:0]   mixed_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      shallow_load_r <= shallow_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!settings_rst_n) begin
+      mixed_r     <= 1'b0;
+      mixed_age_r <= '0;
+    end else if (captured_r) begin
+      mixed_r     <= shallow_in !== shallow_load_r;
+      mixed_age_r <= 3'd1;
+    end else if (mixed_age_r != '1) begin
+      mixed_age_r <= mixed_age_r + 3'd1;
+    end
+  end
+
+  a_mixed_copy_unused :
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n)
+                   mixed_r && mixed_age_r >= 3'(LATE_COPY_CYCLES - 1) |-> !o_settings_valid);
 
   a_valid_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
