@@ -325,9 +325,9 @@ module agr_rxcfg
   // serves the check only.
   localparam int LATE_COPY_CYCLES = 5;
 
-  shallow_cfg_t shallow_load_r;
-  logic         mixed_r;
-  logic [2:0]   mixed_age_r;
+  shallow_cfg_t       shallow_load_r;
+  logic               mixed_r;
+  logic         [2:0] mixed_age_r;
 
   always_ff @(posedge i_clk) begin
     if (load) begin
