@@ -552,17 +552,18 @@ recomputed its budget. The last column names the test or run that covers each fi
        been registered, the row would keep the previous entry, which the core would then queue again.
      - Serious
      - agr_latch_bank drops a write only through its registered enable, so a write whose enable was registered
-       before the reset completes. The only latch bank of the change is the core copy of each mailbox, written
-       from the receive copy while the handshake holds it.
+       before the reset completes. The latch banks of the change are the core copy of each mailbox, written
+       from the receive copy while the handshake holds it, and part of the receive copy of the settings.
      - tb_agr_latch_bank, formal-latch_bank-data, formal-mailbox-prove and top-level storage_mailbox_reset
        (receive reset 0 to 40 cycles after a queued frame's start)
    * - 10
      - A late copy of a dropped commit may read the shadow while software writes it, so an assertion that a
        settings bank is never written while the other side reads it fails in a legal sequence.
      - Minor
-     - The receive copies of the settings stay registers. A latch version kept the data-hold assertion
-       from holding in top-level commit_late_copy, and its latency and gain shifts missed the clock.
-     - Top-level commit_late_copy
+     - The receive copy checks the real rule in place of the bank's data-hold assertion: a copy whose data
+       changed while its latches were open is never used as valid beyond the bound of a late copy. The
+       specification states that a late copy can hold a mixture of old and new bits.
+     - Top-level commit_late_copy (16 mixed copies, each invalid within the bound), tb_agr_regs
    * - 11
      - The cell budget of the note relies on about 1,045 cells that no lever removes (the queue with its
        mailboxes, whose storage is already gated, and the followers), which puts the planned total at about
@@ -622,6 +623,10 @@ blocks that a lever did not touch move by up to about 100 cells between runs.
      - make synth
      - 7,052 cells
      - 6,891 cells
+   * - Asymmetry, actions, lock bound and lock count of the receive copies in a latch bank (agr_rxcfg)
+     - make synth
+     - 1,008 cells, 436 flip-flops, 4 latches
+     - 848 cells, 196 flip-flops, 248 latches
    * - Watch timer as a shift register (agr_tfwatch in agr_top)
      - make synth
      - 404 cells
@@ -638,9 +643,9 @@ The levers below were measured and not kept.
    * - Terminate of the leaving word carried from the entering tracker
      - It saved about 35 cells a path for 4 flip-flops, but the unbounded control proof of the ingress path
        did not finish in 19 minutes with it, against 100 s without it.
-   * - Receive copies of the ingress settings in latches (agr_rxcfg)
-     - The data of a late copy after a dropped commit changes while the latches are open, and the latency
-       and gain shifts behind latches missed the clock by up to 41 ps.
+   * - Latency and gain shifts of the receive copies in latches (agr_rxcfg)
+     - Behind latches they missed the clock by up to 41 ps, in the sample adder of the path and in the
+       follower's loop.
    * - Receive copy of each mailbox, the queue's holding registers and TSQ_TIME in latches
      - The path changes its timestamp outputs in the cycle after o_ts_valid, and the head of the queue moves
        at the pop, so the data is not held while the latches are open.

@@ -862,7 +862,9 @@ already crossed into the receive domain is then copied at the first receive edge
 with whatever the shadow holds at that edge, which can be a shadow written after the drop. The invalid level
 of the drop reaches the port at most five receive cycles after such a copy (one cycle when the clock resumes
 after the drop), so no frame is edited with a copy that the core dropped. The follower can run on
-the copied values of its settings for those cycles.
+the copied values of its settings for those cycles. A late copy can also meet a shadow write in the receive
+cycle after the copy, and then holds a mixture of old and new shadow bits. Such a copy is never used as
+valid, because the valid bit clears within the same five receive cycles.
 
 Counters and interrupts
 =======================

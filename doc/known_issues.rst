@@ -38,7 +38,8 @@ The deviations below are part of the design and are stated in the interface spec
      - A request that crossed before the receive clock stopped is copied when the clock resumes, and the
        port sees the invalid level of the drop a few cycles later. Frames are protected by the rule that the
        settings must stay valid through the sixth cycle after the sample, but the follower takes its gains,
-       bound and count from the copy until the valid bit clears. The stop that lets the timer drop a commit
+       bound and count from the copy until the valid bit clears. The bound and count sit in a latch bank
+       that can meet a shadow write while it is open, so in those cycles they can mix old and new bits. The stop that lets the timer drop a commit
        lasts at least 250 core cycles, after which the follower loses its lock, so no ingress time is taken
        from it in those cycles.
    * - At receive-clock offsets close to zero the ingress time has a static error of up to ±1.28 ns
@@ -80,11 +81,13 @@ figure here comes from the make target named with it.
        that were measured and not kept are listed in section 8 of the design review record.
    * - At most 10,000 flip-flops for the default build (make synth)
      - Missed. make synth reports FLOPS flip-flops and, apart from them, LATCHES latches (2,048 of the queue
-       storage, 384 of the counter storage, 240 of the mailboxes' core copies and the rest of clock gates).
+       storage, 384 of the counter storage, 240 of the mailboxes' core copies, 240 of the receive copies of
+       the ingress settings and the rest of clock gates).
        The eight paths hold PATHFLOPS, of which 3,488 are the delay lines and their fill flags. The latch
        bank could not take the receive copy of each mailbox, the queue's holding registers, TSQ_TIME, the
        captures or the APB-written settings and shadows, because their data is not held through the cycle
-       after the write (design review record, section 8).
+       after the write, nor the latency and gain shifts of the receive copies, which would miss the clock
+       behind a latch (design review record, section 8).
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
      - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is SLACK,
        on clock-gate latches that borrow time from their open phase. Every change of the RTL draws the cells
@@ -152,8 +155,9 @@ The checks below are narrower than their names suggest, or were not run in full.
        repeated bit by bit and row by row. The latch bank's model takes the word at the enable edge, which
        equals the latches at every rising edge only while the writer holds the data through the next cycle.
        The proof assumes that hold, and the mailbox proof asserts it for the core copy. A reader in another
-       clock domain sees the latches change half a cycle before the model does. The only latch bank, the
-       core copy of each mailbox, has core-domain readers only.
+       clock domain sees the latches change half a cycle before the model does. The latch banks (the core
+       copy of each mailbox and part of the receive copy of the settings) have readers in their own clock
+       domain only.
    * - Mailbox crossing (make formal-ci)
      - One agr_tsq_mailbox is proved at its ports without a bound, with both clocks in a multi-clock model.
        Only SEQ_ID bit 0 and correction bit 8 are driven and the other data bits are tied low. This is

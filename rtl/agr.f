@@ -1,7 +1,6 @@
 +incdir+rtl
 rtl/agr_pkg.sv
 rtl/agr_sync.sv
-rtl/agr_sync_hs.sv
 rtl/agr_clock_gate.sv
 rtl/agr_bank.sv
 rtl/agr_latch_bank.sv

@@ -5,7 +5,9 @@
 // the inverted clock. latch_bank.sby proves the two equal in every low phase
 // once the bank has been written, which is what every rising edge samples.
 module agr_latch_bank #(
-    parameter int WIDTH = 1
+    parameter int WIDTH      = 1,
+    // read by the simulation checks of the RTL only
+    parameter bit CHECK_HOLD = 1'b1
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,

@@ -1089,7 +1089,7 @@ module tb_agr_regs #(
         rx_clk_en[2] = 1'b0;
       end
     join
-    if (g_rx[2].u_rxcfg.u_cfg_hs.u_req_sync.stage_r !== 2'b01)
+    if (g_rx[2].u_rxcfg.u_req_sync.stage_r !== 2'b01)
       fail("stopped clock case not reached");
     wait (cfg_req[2] === 1'b0);
     @(posedge clk);
