@@ -428,6 +428,7 @@ module agr_edit
   // Old value, the signed operand and the asymmetry take one carry-save
   // level and one add. The +1 of each negated term rides in a free carry bit.
   logic  [2*DATA_W-1:0] window_l2;
+  logic  [2*DATA_W-1:0] window_l2_ahead;
   logic  [2*DATA_W-1:0] window_udp;
   logic  [  DATA_W-1:0] old_lanes;
   corr_t                old_corr;
@@ -463,11 +464,13 @@ module agr_edit
     add_window_r[WIN_UDP_HIGH] <= class_udp && corr_lane[2];
   end
 
-  // correctionField starts in lane 2 or 6, as its header does
+  // correctionField starts in lane 2 or 6, as its header does. An L2 field
+  // in lane 2 is added a cycle ahead, while its first word is still in R4.
   always_comb begin
     window_l2 = {word_r4.data, word_r5.data};
+    window_l2_ahead = {i_line[3].data, word_r4.data};
     window_udp = {i_line[1].data, word_r2.data};
-    old_lanes  = (DATA_W'(window_l2 >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_L2_LOW]}}) |
+    old_lanes  = (DATA_W'(window_l2_ahead >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_L2_LOW]}}) |
         (DATA_W'(window_l2 >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_L2_HIGH]}}) |
         (DATA_W'(window_udp >> (BYTE_W * 2)) & {DATA_W{add_window_r[WIN_UDP_LOW]}}) |
         (DATA_W'(window_udp >> (BYTE_W * 6)) & {DATA_W{add_window_r[WIN_UDP_HIGH]}});
@@ -561,6 +564,7 @@ module agr_edit
       .i_long          (lead_long),
       .i_long_lanes    (lead_long_lanes),
       .i_long_base     (long_base_r),
+      .i_superseded    (lead_held_r),
       .i_corr_en       (corr_en),
       .i_insert_en     (insert_en),
       .i_corr_sum      (corr_sum),

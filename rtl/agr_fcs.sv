@@ -212,15 +212,14 @@ module agr_fcs
   // ==========================================================================
   // Lanes 4 to 7 enter with their old bytes and R6 brings their new bytes a
   // cycle later, so unedited lanes cancel. Lanes 0 to 3 take their new bytes
-  // from the early copy, except the late bits (lanes 2 and 3 of a direct L2 sum
-  // and the twoStepFlag bit that the late byte-63 decision may clear), which
-  // cancel as lanes 4 to 7 do. The FCS word takes every new byte from the
-  // early copy.
+  // from the early copy, except the twoStepFlag bit that the late byte-63
+  // decision may clear, which cancels as lanes 4 to 7 do. The FCS word takes
+  // every new byte from the early copy.
   //
   // The early copy is read without its lane mask. It differs from the edit
   // word only on late bits, on lanes 4 to 7 and in a frame that is never
   // edited, so the FCS of a frame without an edit is left as it is.
-  localparam logic [CRC_W-1:0] LATE_BITS = {16'hFFFF, 16'(1 << TWO_STEP_BIT)};
+  localparam logic [CRC_W-1:0] LATE_BITS = {16'h0000, 16'(1 << TWO_STEP_BIT)};
 
   logic [DATA_W-1:0] early_bits;
   logic [DATA_W-1:0] pattern;

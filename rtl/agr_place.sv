@@ -19,6 +19,7 @@ module agr_place
     input  logic                     i_long,
     input  logic        [ LANES-1:0] i_long_lanes,
     input  logic                     i_long_base,
+    input  logic                     i_superseded,
     input  logic                     i_corr_en,
     input  logic                     i_insert_en,
     // field values
@@ -168,6 +169,7 @@ module agr_place
   logic at_check_r;
   logic at_corr_r;
   logic at_corr_next_r;
+  logic at_corr_ahead_r;
   logic at_origin_r;
   logic at_origin_next_r;
   logic at_udp_add_r;
@@ -193,6 +195,7 @@ module agr_place
     at_check_r       <= step && (rel_word == check_word - 1'b1);
     at_corr_r        <= step && (rel_word == corr_word - 1'b1);
     at_corr_next_r   <= step && (rel_word == corr_word);
+    at_corr_ahead_r  <= step && (rel_word == field_word(1'b0, PTP_CORR) - widx_t'(2));
     at_origin_r      <= step && (rel_word == origin_word - 1'b1);
     at_origin_next_r <= step && (rel_word == origin_word);
     at_udp_add_r     <= step &&
@@ -340,16 +343,26 @@ module agr_place
   // ==========================================================================
   logic compute_l2;
   logic compute_l2_long;
+  logic compute_l2_ahead;
   logic compute_udp;
   logic corr_loaded_r;
 
-  // L2 adds as the first correction word leaves R5. UDP adds when the last
-  // correction byte is in R1, so the checksum unit has the value in time.
-  assign compute_l2_long = corr_en && !class_udp && at_corr && corr_pass;
+  // An L2 field in lane 6 adds as its first word leaves R5. One in lane 2
+  // adds a cycle ahead, with its first word in R4, and is placed from the
+  // held value. UDP adds when the last correction byte is in R1, so the
+  // checksum unit has the value in time.
+  assign compute_l2_long = corr_en && !class_udp && upper_r && at_corr && corr_pass;
   assign compute_l2 = lead_long && compute_l2_long;
   assign compute_udp = corr_en && class_udp && !stopped && i_out_data && at_udp_add_r;
 
-  assign o_corr_load = compute_l2 || compute_udp;
+  // The checks and the byte-63 decision are not final yet, so this load
+  // decides nothing and the passes still gate the placement. A superseded
+  // frame is left out, because its time operand may already belong to the
+  // next frame. Such a frame ends too soon to pass the check.
+  assign compute_l2_ahead = corr_en && !class_udp && !upper_r && !stop_r && !i_superseded &&
+      i_out_data && at_corr_ahead_r;
+
+  assign o_corr_load = compute_l2 || compute_l2_ahead || compute_udp;
 
   // ==========================================================================
   // Placement
@@ -360,8 +373,6 @@ module agr_place
   // by its own select.
   localparam int CORR_LANE_LOW = (PTP_LANE_LOW + PTP_CORR) % LANES;
   localparam int CORR_LANE_HIGH = (PTP_LANE_HIGH + PTP_CORR) % LANES;
-  localparam int DIRECT_LOW_W = BYTE_W * CORR_LANE_LOW;
-  localparam int DIRECT_MID_W = BYTE_W * (CORR_LANE_HIGH - CORR_LANE_LOW);
   localparam int DIRECT_HIGH_W = DATA_W - BYTE_W * CORR_LANE_HIGH;
   localparam int ORIGIN_LANE_LOW = (PTP_LANE_LOW + PTP_ORIGIN) % LANES;
   localparam int ORIGIN_LANE_HIGH = (PTP_LANE_HIGH + PTP_ORIGIN) % LANES;
@@ -500,28 +511,22 @@ module agr_place
     end
   end
 
-  // The L2 sum of this cycle bypasses the FCS unit and joins R6 behind it,
-  // so the adder never feeds the FCS fold. It never shares a word with the
-  // FCS, and the FCS unit reads its new bytes back from R6. An L2 header
-  // starts at lane 6 or 2, so correctionField starts at lane 6 or 2 too.
+  // The L2 sum of a lane-6 field bypasses the FCS unit and joins R6 behind
+  // it, so the adder never feeds the FCS fold. It never shares a word with
+  // the FCS, and the FCS unit reads its new bytes back from R6. Only lanes 6
+  // and 7 are placed this way.
   assign direct_source = swap_bytes(i_corr_sum);
   always_comb begin
     direct_lanes = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (lane >= CORR_LANE_HIGH) direct_lanes[lane] = place_corr;
-      else if (lane >= CORR_LANE_LOW) direct_lanes[lane] = place_corr && !upper_r;
+    for (int lane = CORR_LANE_HIGH; lane < LANES; lane++) begin
+      direct_lanes[lane] = place_corr;
     end
     direct_lanes = compute_l2_long ? direct_lanes : '0;
   end
   assign direct_mask = lead_long ? direct_lanes : '0;
 
-  // Lanes outside the direct mask are left to whatever source costs least,
-  // since R6 takes the masked lanes only. Only lanes 6 and 7 need a select.
-  assign o_direct = {
-    upper_r ? direct_source[0+:DIRECT_HIGH_W] : direct_source[DIRECT_MID_W+:DIRECT_HIGH_W],
-    direct_source[0+:DIRECT_MID_W],
-    direct_source[DATA_W-DIRECT_LOW_W+:DIRECT_LOW_W]
-  };
+  // R6 takes the masked lanes only, so the others carry the remaining bytes
+  assign o_direct = {direct_source[0+:DIRECT_HIGH_W], direct_source[DATA_W-1:DIRECT_HIGH_W]};
   assign o_direct_mask = direct_mask;
 
   assign field_mask = taken | csum_mask;
@@ -645,9 +650,9 @@ module agr_place
   assert property ((corr_mask & origin_mask) == '0 && ((corr_mask | origin_mask) & flags_mask) == '0 &&
                    (csum_mask & taken) == '0);
 
-  // the direct sum starts at lane 6 or 2
+  // the direct sum starts at lane 6
   a_direct_lanes :
-  assert property (direct_mask != '0 |-> corr_lane[1:0] == 2'd2 && !class_udp);
+  assert property (direct_mask != '0 |-> corr_lane == 3'(CORR_LANE_HIGH) && !class_udp);
 
   // the second correction word always follows a loaded value
   a_corr_next_loaded :
@@ -701,7 +706,8 @@ module agr_place
   // the late enables, class and trailer place are those of this cycle
   // wherever a field, the trailer or the frame end is met
   a_late_enables :
-  assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next || at_origin ||
+  assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next ||
+                   at_corr_ahead_r || at_origin ||
                    at_origin_next || at_trailer || (at_udp_add_r && class_udp) || i_out_term ||
                    i_csum_write) |->
                    corr_en == i_corr_en && insert_en == i_insert_en && csum_lead == desc_csum_lead &&
