@@ -706,12 +706,19 @@ module agr_place
   // the late enables, class and trailer place are those of this cycle
   // wherever a field, the trailer or the frame end is met
   a_late_enables :
-  assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next ||
-                   at_corr_ahead_r || at_origin ||
+  assert property (i_out_data && !first_word && (at_check || at_flags || at_corr || at_corr_next || at_origin ||
                    at_origin_next || at_trailer || (at_udp_add_r && class_udp) || i_out_term ||
                    i_csum_write) |->
                    corr_en == i_corr_en && insert_en == i_insert_en && csum_lead == desc_csum_lead &&
                    class_ipv6 == (lead_desc.cls == CLASS_IPV6) &&
+                   class_udp == ((lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6)));
+
+  // the same for the L2 add a cycle ahead, where it can apply
+  a_ahead_enables :
+  assert property (i_out_data && !first_word && at_corr_ahead_r && !i_superseded &&
+                   ((corr_en && !class_udp && !upper_r) ||
+                    (i_corr_en && (lead_desc.cls == CLASS_L2) && !hdr_upper)) |->
+                   corr_en == i_corr_en && upper_r == hdr_upper &&
                    class_udp == ((lead_desc.cls == CLASS_IPV4) || (lead_desc.cls == CLASS_IPV6)));
 
   a_trailer_place :
