@@ -11,7 +11,7 @@ module tb_agr_fcs;
   localparam int PREAMBLE_BYTES = 7;
   localparam int MAX_REPORTS = 10;
   localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
-  localparam int FIRST_DIRECT_LANE = 2;
+  localparam int FIRST_DIRECT_LANE = 4;
 
   typedef byte unsigned bytes_t[$];
 
@@ -224,8 +224,8 @@ module tb_agr_fcs;
     push_byte(1'b0, SFD, SFD, 1'b0, 1'b0, SFD);
 
     // data, then FCS with the error character in its last byte when forced
-    // Direct bytes lie in lanes 2 to 7 of a word that holds no FCS byte. Late
-    // bytes miss the early copy and keep to the same words, in lanes 2 to 7 or
+    // Direct bytes lie in lanes 4 to 7 of a word that holds no FCS byte. Late
+    // bytes miss the early copy and keep to the same words, in lanes 4 to 7 or
     // as the flag bit in lane 0.
     head = (stream_ctrl.size() + data_length) % 8;
     fcs_word = (stream_ctrl.size() + data_length) / 8;
