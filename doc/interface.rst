@@ -1186,27 +1186,30 @@ fan-out. The storage is the latch array of the register-file wrapper, 32 entries
      - Value
      - Make target
    * - agr_tsq alone
-     - 4,777 cells, 596 flip-flops, 2,055 latches, worst slack 0 ps
+     - 4,733 cells, 596 flip-flops, 2,055 latches, worst slack −7.9 ps (TSQ_DROPS from i_rx_valid)
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 4,835 cells, 596 flip-flops, 2,055 latches
+     - 4,761 cells, 596 flip-flops, 2,055 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
-     - 729 cells, 548 flip-flops, 8 latches
+     - 748 cells, 312 flip-flops, 248 latches
      - make synth
 
 Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 596 flip-flops:
 the egress and event holding registers (308), the grant and intake stages (131), the write register of the
 array (69), the pending flags, push and refusal flags, pointers and count (24), and TSQ_DROPS and TSQ_TIME
 (64). The holding registers and TSQ_TIME are clock-gated banks, whose clock gates are the other 7 latches.
-Each mailbox holds its entry twice, on the receive side and in the core register (60 bits each), both as
-clock-gated banks, and 17 flip-flops of handshake and synchronizers. The library's flip-flops have an
-inverted output only, so the grant and intake stages and the core register of each mailbox hold their
-entries inverted. A copy between two registers of opposite sense then needs no inverter.
+Each mailbox holds its entry twice. The receive side keeps it in a clock-gated register bank (60 flip-flops),
+because the path can change its timestamp outputs in the cycle after o_ts_valid. The core copy is a latch
+bank (60 latches and its clock gate), written from the receive copy while the handshake holds it. The
+handshake, the synchronizers and the enable of the latch bank take 18 flip-flops. The library's flip-flops
+have an inverted output only, so the grant stage, the write register of the array and TSQ_TIME hold their
+words inverted, and each mailbox passes its entry to the queue inverted. A copy between two registers of
+opposite sense then needs no inverter.
 
-In agr_tsq alone the worst flip-flop endpoint is the intake stage, fed from i_res, with 287 ps to spare. The
-path from i_rx_valid through the grant and the drop count into TSQ_DROPS changes most from one synthesis
-run to the next. Inside the default build it starts from a mailbox register, where it meets the clock.
+The path from i_rx_valid through the grant and the drop count into TSQ_DROPS changes most from one synthesis
+run to the next. In agr_tsq alone it misses the clock by 7.9 ps from the input port. Inside the default build
+it starts from a mailbox register and meets the clock.
 
 Block interface
 ---------------

@@ -60,7 +60,7 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports CELLS cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports 63,384 cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
        made the queue storage a latch array. A third clocked every register group that loads on a condition
        through a gated bank (agr_bank), moved the event counters into a latch array, took the follower
@@ -72,25 +72,29 @@ figure here comes from the make target named with it.
        arithmetic and the storage. The checksum and the IPv6 trailer are now updated from a 16-bit residue of
        the words that enter the correction adder and its count of wraps past 2^64, without the old or new
        correctionField words (agr_csum 878 to about 580 cells a path). The egress hint joins the operand a
-       cycle after the sample and the field add has one carry-save level. The FCS unit takes lanes 0 to 3 of
-       every word from the early copy of the edit word and advances R6 again on the late bits only (about
-       1,480 to 1,280 cells a path). agr_place selects each field byte from its few sources (864 to 675).
+       cycle after the sample and the field add has one carry-save level. The L2 add of a field that starts
+       in lane 2 is made a cycle earlier and placed like the UDP add, so the FCS unit takes lanes 0 to 3 of
+       every word from the early copy of the edit word and advances R6 again on the twoStepFlag bit only
+       (about 1,480 to 1,170 cells a path). agr_place selects each field byte from its few sources (864 to
+       675).
        The parser shares one subtraction for its UDP length checks, R6 holds its word inverted, the core
        copy of each mailbox is a latch bank, and the queue, agr_phc, agr_regs, agr_event and the watches
-       hold more values inverted. The eight paths take PATHCELLS cells against their budget of 40,000. Levers
+       hold more values inverted. The eight paths take 45,711 cells against their budget of 40,000. Levers
        that were measured and not kept are listed in section 8 of the design review record.
    * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports FLOPS flip-flops and, apart from them, LATCHES latches (2,048 of the queue
+     - Missed. make synth reports 10,577 flip-flops and, apart from them, 3,073 latches (2,048 of the queue
        storage, 384 of the counter storage, 240 of the mailboxes' core copies, 240 of the receive copies of
        the ingress settings and the rest of clock gates).
-       The eight paths hold PATHFLOPS, of which 3,488 are the delay lines and their fill flags. The latch
+       The eight paths hold 7,255, of which 3,488 are the delay lines and their fill flags. The latch
        bank could not take the receive copy of each mailbox, the queue's holding registers, TSQ_TIME, the
        captures or the APB-written settings and shadows, because their data is not held through the cycle
        after the write, nor the latency and gain shifts of the receive copies, which would miss the clock
        behind a latch (design review record, section 8).
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is SLACK,
-       on clock-gate latches that borrow time from their open phase. Every change of the RTL draws the cells
+     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps,
+       on clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has
+       52 ps to spare (the time of day in agr_phc). The synthesis tool's estimate of the layout meets the
+       clock with 5 ps to spare, on the read of the queue's latch array into o_prdata. Every change of the RTL draws the cells
        of every block anew, so the result is not robust. During the fifth area attempt the residence counter
        of agr_phc, the counter of each follower and the ingress time of the queue each missed the clock by
        20 to 134 ps in some runs, because synthesis had folded a late carry into the front of an AND chain

@@ -37,8 +37,9 @@ area is the emphasis, so there are no frame buffers and no SRAM.
   with hop-by-hop and destination-options headers.
 - Per-port, per-direction, per-messageType actions: pass, subtract, add, insert originTimestamp with
   twoStepFlag cleared, asymmetry, queue.
-- RFC 1624 update of the UDP/IPv4 checksum, update of the UDP/IPv6 checksum trailer and delta CRC-32 update
-  of the FCS, so a frame's checksum and FCS status is preserved.
+- RFC 1624 update of the UDP/IPv4 checksum and of the UDP/IPv6 checksum trailer, computed from a 16-bit
+  residue of the correction add, and delta CRC-32 update of the FCS, so a frame's checksum and FCS status is
+  preserved.
 - Time-of-day clock with 48-bit seconds, 30-bit nanoseconds and 32-bit fraction, frequency adjust, phase
   step, load, capture and bounded-rate slew, and a 64-bit residence counter in correctionField units.
 - One time follower per receive clock: a local copy of the residence counter, loaded from a snapshot and
@@ -79,7 +80,7 @@ below.
 | elab | Synthesis reads the whole design and fails on a latch outside the latch register files and the clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
 | coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test, and the cover points of the verification plan, each of which must be hit |
-| formal-ci | The unbounded proofs of the path, the queue and the ingress mailbox, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank and the latch register file equal their RTL. The mailbox proof holds at the specified core reset of five cycles and at four |
+| formal-ci | The unbounded proofs of the path, the queue and the ingress mailbox, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank, the latch bank and the latch register file equal their RTL. The mailbox proof holds at the specified core reset of five cycles and at four |
 | formal | Every proof, with the bounded path proofs at MAX_VLAN 0 at depth 30 (not in CI) |
 | synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
 | synth-path | Synthesis of one egress path alone (not in CI) |
@@ -103,10 +104,10 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 70,694 (missed) | at most 60,000 | synth |
-| Flip-flops | 11,163, and apart from them 2,597 latches of the queue and counter storage and of clock gates (missed) | at most 10,000 | synth |
-| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 32 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
-| Clock by the synthesis tool's layout estimate | missed by 7 ps, on the read of the queue's latch array into o_prdata | 2.56 ns | synth |
+| Cells | 63,384 (missed) | at most 60,000 | synth |
+| Flip-flops | 10,577, and apart from them 3,073 latches of the queue and counter storage, the latch banks and the clock gates (missed) | at most 10,000 | synth |
+| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 52 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
+| Clock by the synthesis tool's layout estimate | met with 5 ps to spare, on the read of the queue's latch array into o_prdata | 2.56 ns | synth |
 | Layout of the one-port build | 28,918 cells, 4,029.2 µm² of cells in 7,905.2 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
 | Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 42.0 ps (WC) and 12.1 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
@@ -128,15 +129,15 @@ from one run of make synth.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 52,586 | 5,456 | 7,365 (and 100 latches) |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,564 | 700 | 1,144 (and 2,063 latches) |
-| agr_tfollow | 4 | 4,000 | 4,081 | 480 | 624 |
-| agr_phc | 1 | 3,000 | 3,371 | 600 | 655 (and 9 latches) |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,485 | 1,150 | 1,081 (and 418 latches) |
-| agr_event | 1 | 1,500 | 1,203 | 150 | 186 (and 7 latches) |
-| agr_top (watches, synchronizers) | 1 | 500 | 404 | 100 | 108 |
+| agr_path | 8 | 40,000 | 45,711 | 5,456 | 7,255 (and 92 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,509 | 700 | 908 (and 2,303 latches) |
+| agr_tfollow | 4 | 4,000 | 4,102 | 480 | 624 |
+| agr_phc | 1 | 3,000 | 3,359 | 600 | 655 (and 9 latches) |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,236 | 1,150 | 841 (and 662 latches) |
+| agr_event | 1 | 1,500 | 1,166 | 150 | 186 (and 7 latches) |
+| agr_top (watches, synchronizers) | 1 | 500 | 301 | 100 | 108 |
 | Margin | | 2,500 | | 1,364 | |
-| Total | | 60,000 | 70,694 | 10,000 | 11,163 |
+| Total | | 60,000 | 63,384 | 10,000 | 10,577 |
 
 Both area targets are missed, and doc/known_issues.rst gives the attempts and the details. No release is
 declared while a target is missed.
