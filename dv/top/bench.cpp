@@ -781,6 +781,21 @@ Settings make_settings(uint32_t latency, int32_t asym, int op, bool asym_bit, bo
   return settings;
 }
 
+Settings per_type(uint32_t latency, int32_t asym, std::initializer_list<int> ops, uint32_t asym_bits,
+                  uint32_t queue_bits) {
+  Settings settings;
+  settings.latency = latency;
+  settings.asym = asym;
+  int type = 0;
+  for (int op : ops) {
+    settings.actions[type].op = op;
+    settings.actions[type].asym = (asym_bits >> type) & 1;
+    settings.actions[type].enqueue = (queue_bits >> type) & 1;
+    type++;
+  }
+  return settings;
+}
+
 void Bench::settings_change(bool ingress, int port, uint64_t time, bool valid,
                             const Settings& settings) {
   history_[(ingress ? NUM_PORTS : 0) + port].push_back(SettingsChange{time, valid, settings});

@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <initializer_list>
 #include <map>
 #include <memory>
 #include <random>
@@ -470,6 +471,9 @@ std::string hex_word(const Word& word);
 uint32_t pack_actions(const agr_model::Action actions[4]);
 Settings make_settings(uint32_t latency, int32_t asym, int op, bool asym_bit = false,
                        bool queue = false);
+// one op per messageType 0 to 3, with their ASYM and QUEUE bits as masks
+Settings per_type(uint32_t latency, int32_t asym, std::initializer_list<int> ops, uint32_t asym_bits = 0,
+                  uint32_t queue_bits = 0);
 
 // ----------------------------------------------------------------------------
 // Tests of other files

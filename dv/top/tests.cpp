@@ -51,21 +51,6 @@ void set_plan(Bench& b, const TrafficPlan& plan) {
   }
 }
 
-Settings per_type(uint32_t latency, int32_t asym, std::initializer_list<int> ops, uint32_t asym_bits = 0,
-                  uint32_t queue_bits = 0) {
-  Settings settings;
-  settings.latency = latency;
-  settings.asym = asym;
-  int type = 0;
-  for (int op : ops) {
-    settings.actions[type].op = op;
-    settings.actions[type].asym = (asym_bits >> type) & 1;
-    settings.actions[type].enqueue = (queue_bits >> type) & 1;
-    type++;
-  }
-  return settings;
-}
-
 void commit_all(Bench& b, const Settings& tx, const Settings& rx) {
   for (int port = 0; port < NUM_PORTS; ++port) {
     Settings port_tx = tx, port_rx = rx;

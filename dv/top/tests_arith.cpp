@@ -340,19 +340,6 @@ void load_time(Bench& b, uint64_t seconds, uint32_t nanoseconds) {
   b.run_until([&] { return (b.read(REG_PHC_STATUS) & 1) == 0; }, 2000);
 }
 
-Settings per_type(uint32_t latency, int32_t asym, std::initializer_list<int> ops, uint32_t asym_bits) {
-  Settings settings;
-  settings.latency = latency;
-  settings.asym = asym;
-  int type = 0;
-  for (int op : ops) {
-    settings.actions[type].op = op;
-    settings.actions[type].asym = (asym_bits >> type) & 1;
-    type++;
-  }
-  return settings;
-}
-
 // ----------------------------------------------------------------------------
 // Independent checks after the run
 // ----------------------------------------------------------------------------
