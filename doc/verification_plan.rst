@@ -122,6 +122,14 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
    * - Clock-gated banks
      - tb_agr_bank, and the assertions of agr_bank in every simulation
      - (every simulation)
+   * - Latch banks and the latch register file, read in the write cycle and the cycles after, from the own
+       clock domain and another
+     - tb_agr_latch_bank, tb_agr_ram, formal-latch_bank-data, formal-ram-depth3 and formal-ram-depth4, and
+       the assertions of agr_latch_bank in every simulation
+     - (every simulation)
+   * - A late copy of a dropped commit that meets a shadow write while its latches are open
+     - commit_late_copy, with the assertion a_mixed_copy_unused of agr_rxcfg
+     - commit.drop_stopped
    * - Reset value of every register read back to back from the first cycle after a core reset, a write
        whose edge is followed at once by the reset, and LOAD and commit of the reset shadow
      - storage_reset_values

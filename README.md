@@ -108,9 +108,9 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Flip-flops | 10,577, and apart from them 3,073 latches of the queue and counter storage, the latch banks and the clock gates (missed) | at most 10,000 | synth |
 | Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 52 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
 | Clock by the synthesis tool's layout estimate | met with 5 ps to spare, on the read of the queue's latch array into o_prdata | 2.56 ns | synth |
-| Layout of the one-port build | 28,918 cells, 4,029.2 µm² of cells in 7,905.2 µm² of core (51.0%), every net routed, no router DRC violation | routed, no violation | pnr |
-| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 42.0 ps (WC) and 12.1 ps (BC) | no negative slack | pnr |
-| Routed netlist against its RTL | equal (NUM_PORTS=1) | equal | lec |
+| Layout of the one-port build | 27,159 cells, 3,842.9 µm² of cells in 7,432.3 µm² of core (51.7%), every net routed, no router DRC violation | routed, no violation | pnr |
+| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 44.2 ps (WC) and 13.2 ps (BC) | no negative slack | pnr |
+| Routed netlist against its RTL | equal (NUM_PORTS=1), in 69 s | equal | lec |
 | Planted faults in the routed netlist | inverted o_pready refuted in 140 s, inverted flip-flop input behind o_pps refuted in 136 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 97.2% of lines and 97.3% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs, which run at elaboration only) | 90% | coverage |
