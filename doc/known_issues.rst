@@ -129,9 +129,9 @@ The checks below are narrower than their names suggest, or were not run in full.
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
        has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
        fail. It runs the same check on two copies of the routed netlist, one with o_pready inverted and one
-       with the data input of the flip-flop behind o_pps inverted, and the equivalence checker refuted both
-       with that output named, in 140 s and 136 s on the final layout (146 s and 197 s, and 144 s and 157 s,
-       on an earlier one). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
+       with the data input of a flip-flop behind an output inverted (o_rx_mac_ctrl[0] on the final layout),
+       and the equivalence checker refuted both with that output named, in 190 s and 138 s on the final
+       layout (140 s and 136 s, 146 s and 197 s, and 144 s and 157 s on earlier ones, with o_pps). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
        plant a fault at the data input of a receive-path flip-flop (XOR to XNOR, AND to OR, an input stuck
        at 0), and lec-fault-xor with LEC_FAULT_INSTANCE set changed a XOR gate ten gates deep in the
        transmit CRC tree to XNOR. Each ran once on one layout and was refuted in 192 to 261 s (table in

@@ -111,11 +111,11 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Layout of the one-port build | 27,159 cells, 3,842.9 µm² of cells in 7,432.3 µm² of core (51.7%), every net routed, no router DRC violation | routed, no violation | pnr |
 | Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 44.2 ps (WC) and 13.2 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1), in 69 s | equal | lec |
-| Planted faults in the routed netlist | inverted o_pready refuted in 140 s, inverted flip-flop input behind o_pps refuted in 136 s | refuted within 900 s | lec-fault |
+| Planted faults in the routed netlist | inverted o_pready refuted in 190 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 138 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 97.2% of lines and 97.3% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs, which run at elaboration only) | 90% | coverage |
 | Cover points of the verification plan | 101 of 101 hit | every point hit | coverage |
-| Planted faults | 40 rows: 37 caught by their test, M023 proved equal, M022 and M027 waived by reasoning | caught | mutants |
+| Planted faults | 40 rows: 38 caught by their test, M022 and M027 waived by reasoning | caught | mutants |
 
 The layout is made at NUM_PORTS=1 from the same SDC as the default build's synthesis, with syn/config.mk,
 because the default build is past 40,000 cells. The default build is synthesized and
