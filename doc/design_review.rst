@@ -469,10 +469,10 @@ Review of the area closure
 The area closure replaces the word-by-word checksum update with a residue of the correction operand, joins
 every term known at the sample into one registered operand, removes the second CRC tree of the FCS unit, moves
 held state into one-row latch banks (agr_latch_bank) and reads the framing of the leaving word from the
-entering word's decode. Before its RTL the note of the change was given, with the requirements and the
-specification, to one reviewer who had no part in it and who did not read the RTL. The reviewer worked the
-cases below through the note with short computations of the 64-bit and ones' complement arithmetic and
-recomputed its budget. The last column names the test or run that covers each finding.
+entering word's decode. Before its RTL the note of the change was reviewed against the requirements and
+the specification alone, without the RTL, by one reviewer who had no part in it. The cases below were worked
+through the note with short computations of the 64-bit and ones' complement arithmetic, and its budget was
+recomputed. The last column names the test or run that covers each finding.
 
 .. list-table::
    :header-rows: 1
