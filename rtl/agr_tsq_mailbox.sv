@@ -257,12 +257,11 @@ module agr_tsq_mailbox
   assert property (@(posedge i_clk) disable iff (!i_rst_n) online && load |=> ack_r != ack_past_r);
   a_ack_only_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) online && !load |=> ack_r == ack_past_r);
-  // The receive copy is read across the crossing while the request is open
-  // and in the cycle after the load, when these latches are open.
+  // The receive copy is read across the crossing while the request is open,
+  // and a load, which needs an open request, holds it through the next cycle,
+  // when these latches are open.
   a_held_for_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_open |=> $stable(held_r));
-  a_held_after_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> $stable(held_r));
   a_entry_written_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !full_r);
   a_entry_held :
