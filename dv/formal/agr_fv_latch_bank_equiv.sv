@@ -2,7 +2,9 @@
 // agr_fv_latch_bank_equiv.sv: latch bank against its flip-flop model
 // ============================================================================
 module agr_fv_latch_bank_equiv #(
-    parameter int WIDTH = 2
+    parameter int               WIDTH       = 2,
+    parameter bit               RESET       = 1'b0,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
     (* gclk *) input logic             i_step_clk,
                input logic             i_clk,
@@ -15,7 +17,9 @@ module agr_fv_latch_bank_equiv #(
   logic [WIDTH-1:0] model_q;
 
   agr_latch_bank #(
-      .WIDTH(WIDTH)
+      .WIDTH      (WIDTH),
+      .RESET      (RESET),
+      .RESET_VALUE(RESET_VALUE)
   ) u_rtl (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -48,7 +52,7 @@ module agr_fv_latch_bank_equiv #(
 
   always_ff @(posedge i_step_clk) begin
     first_r   <= 1'b0;
-    written_r <= written_r || (!first_r && rise && en_r && rst_n_r);
+    written_r <= written_r || (!first_r && rise && (rst_n_r ? en_r : RESET));
     clk_r     <= i_clk;
     rst_n_r   <= i_rst_n;
     en_r      <= i_en;
@@ -68,7 +72,8 @@ module agr_fv_latch_bank_equiv #(
     end
   end
 
-  // Every low phase after the first write shows the same word in both,
+  // Every low phase after the first write, or after the first reset cycle of
+  // a bank with a reset, shows the same word in both,
   // which is what the next rising edge samples. In the high phase after an
   // enable the latches still show the old word.
   always_comb begin

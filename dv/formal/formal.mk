@@ -14,7 +14,7 @@ FORMAL_PROOFS := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_ctrl-ingress_bytes path_fields-egress path_fields-ingress \
                  path_fields-egress_gap path_fields-ingress_gap \
                  tsq-prove tsq-prove_odd tsq-cover bank-data bank-reset ram-depth4 ram-depth3 \
-                 latch_bank-data mailbox-prove mailbox-prove_reset4 mailbox-cover
+                 latch_bank-data latch_bank-reset mailbox-prove mailbox-prove_reset4 mailbox-cover
 
 # the regression's set: the unbounded proofs and the bounded ones at depth 20,
 # apart from the MAX_VLAN 2 control-character data at depth 40, longest first
@@ -28,7 +28,7 @@ FORMAL_CI     := path_fields-egress_vlan2 path_fields-ingress_vlan2 \
                  path_fields-ingress_short path_fields-egress_gap_short \
                  path_fields-ingress_gap_short tsq-prove tsq-prove_odd tsq-cover \
                  mailbox-prove_reset4 mailbox-prove mailbox-cover \
-                 bank-data bank-reset ram-depth4 ram-depth3 latch_bank-data
+                 bank-data bank-reset ram-depth4 ram-depth3 latch_bank-data latch_bank-reset
 FORMAL_RUNS   := $(addprefix formal-,$(sort $(FORMAL_PROOFS) $(FORMAL_CI)))
 
 # The proofs read flip-flop models of the gated bank (agr_fv_bank_model.sv),
@@ -68,6 +68,7 @@ FORMAL_KIND_bank-reset              := unbounded multi-clock proof (PDR), bank w
 FORMAL_KIND_ram-depth4              := unbounded multi-clock proof (PDR), 4 rows
 FORMAL_KIND_ram-depth3              := unbounded multi-clock proof (PDR), 3 rows
 FORMAL_KIND_latch_bank-data         := unbounded multi-clock proof (PDR), 2-bit latch bank
+FORMAL_KIND_latch_bank-reset        := unbounded multi-clock proof (PDR), 2-bit latch bank with reset
 FORMAL_KIND_mailbox-prove           := unbounded multi-clock proof (PDR), core reset of 5 cycles
 FORMAL_KIND_mailbox-prove_reset4    := unbounded multi-clock proof (PDR), core reset of 4 cycles
 FORMAL_KIND_mailbox-cover           := cover, two entries around a reset within 80 steps

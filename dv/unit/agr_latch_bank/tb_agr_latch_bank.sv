@@ -9,6 +9,7 @@ module tb_agr_latch_bank;
   localparam int HALF_PERIOD = 50;
   localparam int FAR_HALF_PERIOD = 63;
   localparam int SETTLE = 5;
+  localparam logic [WIDTH-1:0] RESET_VALUE = 24'h5A_C3E1;
 
   logic clk;
   logic far_clk;
@@ -50,6 +51,24 @@ module tb_agr_latch_bank;
   always_ff @(posedge clk) near_q <= bank_q;
   always_ff @(posedge far_clk) far_q <= bank_q;
 
+  // the same writes into a bank with a reset value
+  logic [WIDTH-1:0] reset_bank_q;
+  logic [WIDTH-1:0] reset_near_q;
+
+  agr_latch_bank #(
+      .WIDTH      (WIDTH),
+      .RESET      (1'b1),
+      .RESET_VALUE(RESET_VALUE)
+  ) dut_reset (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (en),
+      .i_d    (data),
+      .o_q    (reset_bank_q)
+  );
+
+  always_ff @(posedge clk) reset_near_q <= reset_bank_q;
+
   // ==========================================================================
   // Model
   // ==========================================================================
@@ -61,16 +80,25 @@ module tb_agr_latch_bank;
     logic [WIDTH-1:0] value;
   } write_t;
 
-  write_t writes    [$];
+  write_t writes      [$];
+  write_t reset_writes[$];
+  int     reset_reads;
   int     cycle;
   int     errors;
-  int     same_reads[3];
-  int     far_reads [3];
-  int     half_reads[2];
+  int     same_reads  [3];
+  int     far_reads   [3];
+  int     half_reads  [2];
 
   function automatic int last_write_before(time when);
     for (int index = writes.size() - 1; index >= 0; index--) begin
       if (writes[index].open_time < when) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int last_reset_write_before(time when);
+    for (int index = reset_writes.size() - 1; index >= 0; index--) begin
+      if (reset_writes[index].open_time < when) return index;
     end
     return -1;
   endfunction
@@ -90,19 +118,22 @@ module tb_agr_latch_bank;
   // The data of an enabled cycle stays through the next one. A write while
   // the reset is low is dropped.
   logic             en_taken;
+  logic             reset_taken;
   logic [WIDTH-1:0] data_taken;
 
   initial begin
-    rst_n      = 1'b0;
-    en         = 1'b0;
-    data       = '0;
-    en_taken   = 1'b0;
-    data_taken = '0;
-    cycle      = 0;
+    rst_n       = 1'b0;
+    en          = 1'b0;
+    data        = '0;
+    en_taken    = 1'b0;
+    reset_taken = 1'b0;
+    data_taken  = '0;
+    cycle       = 0;
     for (int step = 0; step < CYCLES; step++) begin
       @(posedge clk);
       cycle++;
-      en_taken   = en && rst_n;
+      en_taken = en && rst_n;
+      reset_taken = !rst_n;
       data_taken = data;
 
       #SETTLE;
@@ -123,6 +154,11 @@ module tb_agr_latch_bank;
         errors++;
       end
     end
+    $display("reads of the reset value %0d", reset_reads);
+    if (reset_reads == 0) begin
+      $error("no read of the reset value");
+      errors++;
+    end
     if (half_reads[0] == 0 || half_reads[1] == 0) begin
       $error("no combinational read in one half of a cycle");
       errors++;
@@ -132,9 +168,26 @@ module tb_agr_latch_bank;
     $finish;
   end
 
-  // the falling edge after an enabled cycle opens the latches
+  // the falling edge after an enabled cycle opens the latches, and in the
+  // bank with a reset also the one after a reset cycle
   always @(negedge clk) begin
     if (en_taken) writes.push_back('{open_time: $time, cycle: cycle - 1, value: data_taken});
+    if (reset_taken) begin
+      reset_writes.push_back('{open_time: $time, cycle: cycle - 1, value: RESET_VALUE});
+    end else if (en_taken) begin
+      reset_writes.push_back('{open_time: $time, cycle: cycle - 1, value: data_taken});
+    end
+  end
+
+  // the bank with a reset, read by a register of its domain
+  always @(posedge clk) begin
+    int index;
+    #SETTLE;
+    index = last_reset_write_before($time - SETTLE);
+    if (index >= 0) begin
+      check(reset_near_q, reset_writes[index].value, "register behind the bank with a reset");
+      if (reset_writes[index].value === RESET_VALUE && rst_n) reset_reads++;
+    end
   end
 
   // ==========================================================================
