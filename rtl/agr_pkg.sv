@@ -107,8 +107,8 @@ package agr_pkg;
 
   // active settings of one port and direction, actions indexed by messageType
   typedef struct packed {
-    latency_t                   latency;
-    asym_t                      asym;
+    latency_t                  latency;
+    asym_t                     asym;
     action_t [EVENT_TYPES-1:0] actions;
   } path_settings_t;
 
@@ -226,10 +226,11 @@ package agr_pkg;
   localparam int REG_ADDR_W = 12;
 
   typedef struct packed {
-    logic                  wr;     // write strobe, one cycle
-    logic                  rd;     // read strobe, one cycle
+    logic                  wr;          // write strobe, one cycle
+    logic                  rd;          // read strobe, one cycle
     logic [REG_ADDR_W-1:0] addr;
     logic [31:0]           wdata;
+    logic [31:0]           wdata_held;  // wdata of the last write, from the next cycle on
   } reg_req_t;
 
 endpackage

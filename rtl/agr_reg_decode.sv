@@ -46,7 +46,9 @@ module agr_reg_decode
 
   // the unit takes the write data and the block select decodes the upper bits
   logic unused_request;
-  assign unused_request = ^{i_reg.wdata, i_reg.addr[REG_ADDR_W-1:WORD_W+2], i_reg.addr[1:0]};
+  assign unused_request = ^{
+      i_reg.wdata, i_reg.wdata_held, i_reg.addr[REG_ADDR_W-1:WORD_W+2], i_reg.addr[1:0]
+  };
 
   // ==========================================================================
   // Assertions

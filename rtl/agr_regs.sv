@@ -340,25 +340,44 @@ module agr_regs
   assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err) |
                                (sel_tsq & i_tsq_err) | (sel_event & i_event_err));
 
+  // Write word
+  // Latch banks open in the cycle after their write, when PWDATA may already
+  // carry the next transfer, so they take the data from this bank. Writes
+  // are at least two cycles apart, so it holds through that cycle.
+  logic [31:0] wdata_held;
+
+  agr_bank #(
+      .WIDTH(32)
+  ) u_wdata_held (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (write_access),
+      .i_d    (i_pwdata),
+      .o_q    (wdata_held)
+  );
+
   // sub-block requests
   always_comb begin
-    o_phc_reg         = '0;
-    o_phc_reg.wr      = write_access & strobe_ok & sel_phc;
-    o_phc_reg.rd      = read_access & sel_phc;
-    o_phc_reg.addr    = addr;
-    o_phc_reg.wdata   = i_pwdata;
+    o_phc_reg              = '0;
+    o_phc_reg.wr           = write_access & strobe_ok & sel_phc;
+    o_phc_reg.rd           = read_access & sel_phc;
+    o_phc_reg.addr         = addr;
+    o_phc_reg.wdata        = i_pwdata;
+    o_phc_reg.wdata_held   = wdata_held;
 
-    o_tsq_reg         = '0;
-    o_tsq_reg.wr      = write_access & strobe_ok & sel_tsq;
-    o_tsq_reg.rd      = read_access & sel_tsq;
-    o_tsq_reg.addr    = addr;
-    o_tsq_reg.wdata   = i_pwdata;
+    o_tsq_reg              = '0;
+    o_tsq_reg.wr           = write_access & strobe_ok & sel_tsq;
+    o_tsq_reg.rd           = read_access & sel_tsq;
+    o_tsq_reg.addr         = addr;
+    o_tsq_reg.wdata        = i_pwdata;
+    o_tsq_reg.wdata_held   = wdata_held;
 
-    o_event_reg       = '0;
-    o_event_reg.wr    = write_access & strobe_ok & sel_event;
-    o_event_reg.rd    = read_access & sel_event;
-    o_event_reg.addr  = addr;
-    o_event_reg.wdata = i_pwdata;
+    o_event_reg            = '0;
+    o_event_reg.wr         = write_access & strobe_ok & sel_event;
+    o_event_reg.rd         = read_access & sel_event;
+    o_event_reg.addr       = addr;
+    o_event_reg.wdata      = i_pwdata;
+    o_event_reg.wdata_held = wdata_held;
   end
 
   // ==========================================================================
@@ -890,6 +909,10 @@ module agr_regs
 `ifndef SYNTHESIS
   a_pready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  // the write word holds through the cycle after each write
+  a_write_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_access |=> !write_access);
 
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_r));
