@@ -383,143 +383,134 @@ module agr_regs
   // ==========================================================================
   // Settings shadow and configuration
   // ==========================================================================
-  // One bank per register, loaded by its write and cleared by the core reset.
-  // The banks whose readers all take the true value hold it inverted, so the
-  // inverted flip-flop outputs give it with no inverter. The egress parts
-  // keep the true value, because the egress banks load its inverse.
-  logic [    LAT_W-1:0] set_rx_latency_n;
-  logic [   ASYM_W-1:0] set_asym_n;
-  logic [ACTIONS_W-1:0] set_rx_actions_n;
-  logic [    IRQ_W-1:0] irq_enable_n;
-  logic [2*SHIFT_W-1:0] tf_gain_n;
-  logic [   LOCK_W-1:0] tf_lock_bound_n;
-  logic [   LOCK_W-1:0] tf_lock_count_n;
-
-  agr_bank #(
-      .WIDTH(PORT_W),
-      .RESET(1'b1)
+  // One latch bank per register, cleared by the core reset. A bank opens in
+  // the cycle after its write and takes the word from wdata_held, which
+  // holds it through that cycle because writes are two cycles apart. The
+  // bank's own hold check compares the enable cycle with the next one, so it
+  // is off here and a_write_word_held below checks the write word instead.
+  agr_latch_bank #(
+      .WIDTH     (PORT_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_set_port (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_port),
-      .i_d    (i_pwdata[PORT_W-1:0]),
+      .i_d    (wdata_held[PORT_W-1:0]),
       .o_q    (set_port_r)
   );
 
-  agr_bank #(
-      .WIDTH(LAT_W),
-      .RESET(1'b1)
+  agr_latch_bank #(
+      .WIDTH     (LAT_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_set_tx_latency (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_tx_latency),
-      .i_d    (i_pwdata[LAT_W-1:0]),
+      .i_d    (wdata_held[LAT_W-1:0]),
       .o_q    (set_tx_latency_r)
   );
 
-  agr_bank #(
-      .WIDTH      (LAT_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (LAT_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_set_rx_latency (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_rx_latency),
-      .i_d    (~i_pwdata[LAT_W-1:0]),
-      .o_q    (set_rx_latency_n)
+      .i_d    (wdata_held[LAT_W-1:0]),
+      .o_q    (set_rx_latency_r)
   );
 
-  agr_bank #(
-      .WIDTH      (ASYM_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (ASYM_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_set_asym (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_asymmetry),
-      .i_d    (~i_pwdata[ASYM_W-1:0]),
-      .o_q    (set_asym_n)
+      .i_d    (wdata_held[ASYM_W-1:0]),
+      .o_q    (set_asym_r)
   );
 
-  agr_bank #(
-      .WIDTH(ACTIONS_W),
-      .RESET(1'b1)
+  agr_latch_bank #(
+      .WIDTH     (ACTIONS_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_set_tx_actions (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_tx_actions),
-      .i_d    (i_pwdata[ACTIONS_W-1:0]),
+      .i_d    (wdata_held[ACTIONS_W-1:0]),
       .o_q    (set_tx_actions_r)
   );
 
-  agr_bank #(
-      .WIDTH      (ACTIONS_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (ACTIONS_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_set_rx_actions (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_set_rx_actions),
-      .i_d    (~i_pwdata[ACTIONS_W-1:0]),
-      .o_q    (set_rx_actions_n)
+      .i_d    (wdata_held[ACTIONS_W-1:0]),
+      .o_q    (set_rx_actions_r)
   );
 
-  agr_bank #(
-      .WIDTH      (IRQ_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (IRQ_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_irq_enable (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_irq_enable),
-      .i_d    (~i_pwdata[IRQ_W-1:0]),
-      .o_q    (irq_enable_n)
+      .i_d    (wdata_held[IRQ_W-1:0]),
+      .o_q    (irq_enable_r)
   );
 
   // follower settings
-  agr_bank #(
+  agr_latch_bank #(
       .WIDTH      (2 * SHIFT_W),
+      .CHECK_HOLD (1'b0),
       .RESET      (1'b1),
-      .RESET_VALUE(~{TF_CFG_RESET.kp_shift, TF_CFG_RESET.ki_shift})
+      .RESET_VALUE({TF_CFG_RESET.kp_shift, TF_CFG_RESET.ki_shift})
   ) u_tf_gain (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_tf_gain),
-      .i_d    (~{i_pwdata[KP_LSB+:SHIFT_W], i_pwdata[KI_LSB+:SHIFT_W]}),
-      .o_q    (tf_gain_n)
+      .i_d    ({wdata_held[KP_LSB+:SHIFT_W], wdata_held[KI_LSB+:SHIFT_W]}),
+      .o_q    ({tf_cfg_r.kp_shift, tf_cfg_r.ki_shift})
   );
 
-  agr_bank #(
+  agr_latch_bank #(
       .WIDTH      (LOCK_W),
+      .CHECK_HOLD (1'b0),
       .RESET      (1'b1),
-      .RESET_VALUE(~TF_CFG_RESET.lock_bound)
+      .RESET_VALUE(TF_CFG_RESET.lock_bound)
   ) u_tf_lock_bound (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_tf_lock_bound),
-      .i_d    (~i_pwdata[LOCK_W-1:0]),
-      .o_q    (tf_lock_bound_n)
+      .i_d    (wdata_held[LOCK_W-1:0]),
+      .o_q    (tf_cfg_r.lock_bound)
   );
 
-  agr_bank #(
+  agr_latch_bank #(
       .WIDTH      (LOCK_W),
+      .CHECK_HOLD (1'b0),
       .RESET      (1'b1),
-      .RESET_VALUE(~TF_CFG_RESET.lock_count)
+      .RESET_VALUE(TF_CFG_RESET.lock_count)
   ) u_tf_lock_count (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_en & sel_tf_lock_count),
-      .i_d    (~i_pwdata[LOCK_W-1:0]),
-      .o_q    (tf_lock_count_n)
+      .i_d    (wdata_held[LOCK_W-1:0]),
+      .o_q    (tf_cfg_r.lock_count)
   );
-
-  assign set_rx_latency_r = ~set_rx_latency_n;
-  assign set_asym_r = ~set_asym_n;
-  assign set_rx_actions_r = ~set_rx_actions_n;
-  assign irq_enable_r = ~irq_enable_n;
-  assign {tf_cfg_r.kp_shift, tf_cfg_r.ki_shift} = ~tf_gain_n;
-  assign tf_cfg_r.lock_bound = ~tf_lock_bound_n;
-  assign tf_cfg_r.lock_count = ~tf_lock_count_n;
 
   assign o_tf_cfg = tf_cfg_r;
 
@@ -913,6 +904,17 @@ module agr_regs
   // the write word holds through the cycle after each write
   a_write_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_access |=> !write_access);
+
+  // A register bank opens in the cycle after its write and closes at the
+  // edge that ends it. The write word carries the new value in that cycle
+  // and does not change at the closing edge.
+  a_write_word_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |=> wdata_held == $past(
+      i_pwdata
+  ));
+
+  a_write_word_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |=> ##1 $stable(wdata_held));
 
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_r));

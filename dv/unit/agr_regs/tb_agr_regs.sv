@@ -1134,7 +1134,11 @@ module tb_agr_regs #(
     step_pulse = 1'b0;
     read_check(IRQ_STATUS, 32'h6);
     if (irq) fail("interrupt raised while disabled");
+    // o_irq follows the enable from the edge that ends the cycle after the
+    // write
     write_ok(IRQ_ENABLE, 32'h4);
+    if (irq) fail("interrupt raised in the cycle after the enabling write");
+    @(posedge clk);
     #1;
     if (!irq) fail("interrupt not raised when enabled");
     write_ok(IRQ_STATUS, 32'h2);
