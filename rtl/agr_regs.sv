@@ -612,43 +612,66 @@ module agr_regs
     end
   end
 
-  // Egress sets take the shadow at once, whatever happens to the ingress
-  // part. Only the actions are cleared by the core reset: latency and
-  // asymmetry are read only under an action that a commit loaded with them,
-  // so they keep no reset. Both banks hold the inverted value, because the
-  // inverted outputs of their flip-flops then drive the paths with no
-  // inverter, which saves one cell per bit in synthesis.
+  // Egress sets
+  // A set takes the shadow in the cycle after the GO write, which only an
+  // APB write changes. Writes are two cycles apart, so the shadow is held
+  // through that cycle. Only the actions are cleared by the core reset:
+  // latency and asymmetry are read only under an action that a commit loaded
+  // with them, so they keep no reset.
+  path_settings_t tx_shadow;
+  logic           go_r;
+
+  assign tx_shadow = '{latency: set_tx_latency_r, asym: set_asym_r, actions: set_tx_actions_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      go_r <= 1'b0;
+    end else begin
+      go_r <= go;
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_settings
-    logic                      load;
-    logic [     ACTIONS_W-1:0] actions_n;
-    logic [LAT_W + ASYM_W-1:0] timing_n;
+    logic             load;
+    logic [LAT_W-1:0] latency_n;
 
     assign load = go & port_mask[p];
 
-    agr_bank #(
+    agr_latch_bank #(
         .WIDTH(ACTIONS_W),
-        .RESET(1'b1),
-        .RESET_VALUE('1)
+        .RESET(1'b1)
     ) u_actions (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (load),
-        .i_d    (~set_tx_actions_r),
-        .o_q    (actions_n)
+        .i_d    (tx_shadow.actions),
+        .o_q    (tx_settings_r[p].actions)
     );
 
-    agr_bank #(
-        .WIDTH(LAT_W + ASYM_W)
-    ) u_timing (
+    agr_latch_bank #(
+        .WIDTH(ASYM_W)
+    ) u_asym (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (load),
-        .i_d    (~{set_tx_latency_r, set_asym_r}),
-        .o_q    (timing_n)
+        .i_d    (tx_shadow.asym),
+        .o_q    (tx_settings_r[p].asym)
     );
 
-    assign tx_settings_r[p].actions = ~actions_n;
-    assign {tx_settings_r[p].latency, tx_settings_r[p].asym} = ~timing_n;
+    // The latency feeds the sample adders of the path, which need the whole
+    // cycle, so it stays in flip-flops. They load at the edge that closes the
+    // latches, and hold the inverse so that their outputs need no inverter.
+    agr_bank #(
+        .WIDTH(LAT_W)
+    ) u_latency (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (go_r & port_mask[p]),
+        .i_d    (~tx_shadow.latency),
+        .o_q    (latency_n)
+    );
+
+    assign tx_settings_r[p].latency = ~latency_n;
   end
 
   assign o_tx_settings = tx_settings_r;
@@ -944,6 +967,13 @@ module agr_regs
     a_invalid_rise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !invalid_r[p] && invalid_nxt[p] |-> drop_mask[p]);
+
+    // the whole egress set is taken from the shadow of one cycle
+    a_tx_settings_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        go && port_mask[p] |=> ##1 tx_settings_r[p] == $past(
+        tx_shadow
+    ));
 
     a_dropped_w1c :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1055,8 +1055,12 @@ module tb_agr_regs #(
       end
     join
     if (err) fail("commit after the receive reset refused");
+    // the egress set changes at the edge that ends the cycle after the write
+    check_tx_sets();
     expected_tx[1] = tx_part(shadow);
     tx_loaded[1]   = 1'b1;
+    @(posedge clk);
+    #1;
     check_tx_sets();
     read_check(SET_COMMIT, 32'h0);
     read_check(RX_DROPPED, 32'h2);
