@@ -172,35 +172,36 @@ module agr_event
   // ==========================================================================
   // Settings
   // ==========================================================================
-  // The settings banks hold the inverted value, so the inverted outputs of
-  // their flip-flops give the true value with no inverter.
-  logic [PPS_WIDTH_W-1:0] pps_width_n;
-  nsec_t strobe_period_n;
-  logic [2*EVENT_INPUTS-1:0] event_ctrl_n;
-
-  agr_bank #(
-      .WIDTH      (PPS_WIDTH_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  // PPS width and strobe period
+  // These latch banks open in the cycle after their write and take the held
+  // write word, because PWDATA may already carry the next transfer then.
+  agr_latch_bank #(
+      .WIDTH     (PPS_WIDTH_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_pps_width_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_pps_width),
-      .i_d    (~i_reg.wdata[PPS_WIDTH_W-1:0]),
-      .o_q    (pps_width_n)
+      .i_d    (i_reg.wdata_held[PPS_WIDTH_W-1:0]),
+      .o_q    (pps_width_r)
   );
 
-  agr_bank #(
-      .WIDTH      (NSEC_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (NSEC_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_period_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_strobe_period),
-      .i_d    (~nsec_written),
-      .o_q    (strobe_period_n)
+      .i_d    (i_reg.wdata_held[NSEC_W-1:0]),
+      .o_q    (strobe_period_r)
   );
+
+  // Event control is held inverted, so the inverted outputs of its
+  // flip-flops give the true value with no inverter.
+  logic [2*EVENT_INPUTS-1:0] event_ctrl_n;
 
   agr_bank #(
       .WIDTH      (2 * EVENT_INPUTS),
@@ -214,8 +215,6 @@ module agr_event
       .o_q    (event_ctrl_n)
   );
 
-  assign pps_width_r = ~pps_width_n;
-  assign strobe_period_r = ~strobe_period_n;
   assign {event_falling_r, event_enable_r} = ~event_ctrl_n;
 
   // ==========================================================================
@@ -573,6 +572,18 @@ module agr_event
   a_state_legal :
   assert property (strobe_state_r inside {STROBE_IDLE, STROBE_CHECK, STROBE_WAIT, STROBE_ADD,
                                           STROBE_CARRY, STROBE_SETTLE});
+
+  // held write word of the latch settings
+  // The word changes at the write edge and must not change again at the edge
+  // that closes the latches.
+  logic latch_write;
+
+  assign latch_write = write_pps_width | write_strobe_period;
+
+  a_write_word_held :
+  assert property (latch_write |=> ##1 $stable(i_reg.wdata_held));
+  a_write_word_value :
+  assert property (latch_write |=> i_reg.wdata_held == $past(i_reg.wdata));
 
   // schedule step
   a_wrap_sum :

@@ -254,23 +254,21 @@ module agr_phc
       .o_q    (incr_r)
   );
 
-  // Banks read only as the true value hold it inverted, so the inverted
-  // outputs of their flip-flops give it with no inverter.
-  frac_t incr_stage_n;
-
-  agr_bank #(
+  // APB-only settings
+  // These latch banks open in the cycle after their write and take the held
+  // write word, because PWDATA may already carry the next transfer then.
+  agr_latch_bank #(
       .WIDTH      (FRAC_W),
+      .CHECK_HOLD (1'b0),
       .RESET      (1'b1),
-      .RESET_VALUE(~INCR_NOMINAL.frac)
+      .RESET_VALUE(INCR_NOMINAL.frac)
   ) u_incr_stage_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_incr_frac),
-      .i_d    (~i_reg.wdata),
-      .o_q    (incr_stage_n)
+      .i_d    (i_reg.wdata_held),
+      .o_q    (incr_stage_r)
   );
-
-  assign incr_stage_r = ~incr_stage_n;
 
   // Shadow words take the time of day at a capture and the data at a write,
   // which come from different words and never meet.
@@ -406,30 +404,27 @@ module agr_phc
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
 
-  logic [SLEW_TOTAL_W-1:0] slew_total_n;
-
-  agr_bank #(
-      .WIDTH      (SLEW_TOTAL_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (SLEW_TOTAL_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_slew_total_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_slew_total),
-      .i_d    (~i_reg.wdata),
-      .o_q    (slew_total_n)
+      .i_d    (i_reg.wdata_held),
+      .o_q    (slew_total_r)
   );
 
-  assign slew_total_r = ~slew_total_n;
-
-  agr_bank #(
-      .WIDTH(SLEW_RATE_W),
-      .RESET(1'b1)
+  agr_latch_bank #(
+      .WIDTH     (SLEW_RATE_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_slew_rate_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_slew_rate),
-      .i_d    (rate_written),
+      .i_d    (i_reg.wdata_held[SLEW_RATE_W-1:0]),
       .o_q    (slew_rate_r)
   );
 
@@ -911,6 +906,18 @@ module agr_phc
   assert property (o_snap_ack != '0 |=> $stable(o_snap));
   a_snap_rise :
   assert property (past_valid_r |-> (o_snap_ack & ~$past(o_snap_ack) & ~$past(i_snap_req)) == '0);
+
+  // held write word of the latch settings
+  // The word changes at the write edge and must not change again at the edge
+  // that closes the latches.
+  logic latch_write;
+
+  assign latch_write = write_incr_frac | write_slew_total | write_slew_rate;
+
+  a_write_word_held :
+  assert property (latch_write |=> ##1 $stable(i_reg.wdata_held));
+  a_write_word_value :
+  assert property (latch_write |=> i_reg.wdata_held == $past(i_reg.wdata));
 
   // increment from 1 ns to 4 ns less one fraction unit
   a_incr_range :

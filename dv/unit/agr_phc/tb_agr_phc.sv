@@ -60,12 +60,35 @@ module tb_agr_phc;
   corr_t                     snap;
   incr_t                     incr;
 
+  // Held write word
+  // The register block keeps the data of the last write from the cycle after
+  // it, and APB writes are at least two cycles apart.
+  logic     [          31:0] held_word_r;
+  reg_req_t                  ev_req;
+  reg_req_t                  req_port;
+  reg_req_t                  ev_req_port;
+
+  always_ff @(posedge clk) begin
+    if (req.wr) begin
+      held_word_r <= req.wdata;
+    end else if (ev_req.wr) begin
+      held_word_r <= ev_req.wdata;
+    end
+  end
+
+  always_comb begin
+    req_port               = req;
+    req_port.wdata_held    = held_word_r;
+    ev_req_port            = ev_req;
+    ev_req_port.wdata_held = held_word_r;
+  end
+
   agr_phc #(
       .NUM_PORTS(SNAP_PORTS)
   ) dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
-      .i_reg       (req),
+      .i_reg       (req_port),
       .o_reg_rdata (rdata),
       .o_reg_err   (err),
       .o_tod       (tod),
@@ -80,7 +103,6 @@ module tb_agr_phc;
   );
 
   // event unit on the same time of day
-  reg_req_t                     ev_req;
   logic      [            31:0] ev_rdata;
   logic                         ev_err;
   epoch_t                       ev_epoch;
@@ -99,7 +121,7 @@ module tb_agr_phc;
   agr_event event_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_reg          (ev_req),
+      .i_reg          (ev_req_port),
       .o_reg_rdata    (ev_rdata),
       .o_reg_err      (ev_err),
       .i_tod          (tod),
@@ -647,9 +669,28 @@ module tb_agr_phc;
   // one cycle, with or without an access
   // Requests change one time unit after the rising edge, never with it, so
   // the clock gates of the banks cannot race their data.
+  bit last_write;
+
+  // An APB access takes a setup cycle, so an access that follows a write
+  // gets one idle cycle first.
+  task automatic write_gap();
+    reg_req_t event_request;
+    event_request = ev_req;
+    req = '0;
+    ev_req = '0;
+    m_edge_step(0, 0, 12'h100, '0);
+    @(posedge clk);
+    #1;
+    cycle_count++;
+    check_outputs();
+    event_monitor();
+    ev_req = event_request;
+  endtask
+
   task automatic run_cycle(input bit write, input bit read, input logic [11:0] addr,
                            input logic [31:0] wdata);
     bit expect_err;
+    if ((write || read || ev_req.wr || ev_req.rd) && last_write) write_gap();
     req.wr = write;
     req.rd = read;
     req.addr = addr;
@@ -671,6 +712,7 @@ module tb_agr_phc;
     end
     if (ev_req.wr && ev_err !== 1'b0) fail($sformatf("event write %03h refused", ev_req.addr));
     m_edge_step(write, read, addr, wdata);
+    last_write = write || ev_req.wr;
     @(posedge clk);
     #1;
     req = '0;
@@ -773,6 +815,7 @@ module tb_agr_phc;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    last_write = 0;
     m_reset();
     check_outputs();
   endtask
@@ -1257,6 +1300,7 @@ module tb_agr_phc;
     logic [ 33:0] old_incr;
     old_incr = {incr.nsec, incr.frac};
     write_ok(A_INCR_FRAC, frac);
+    idle(1);
     start_time = tod_units(tod);
     write_ok(A_INCR_NS, {30'd0, nsec});
     expect_advance(start_time, old_incr);
@@ -1278,6 +1322,7 @@ module tb_agr_phc;
 
     // NS = 0 is refused, whatever the upper bits and the staged fraction
     write_ok(A_INCR_FRAC, 32'h0);
+    idle(1);
     for (int index = 0; index < 3; index++) begin
       start_time = tod_units(tod);
       write_refused(A_INCR_NS, (index == 0) ? 32'h0 : ((index == 1) ? 32'hFFFF_FFFC : 32'h4));
@@ -1313,14 +1358,15 @@ module tb_agr_phc;
 
   // read of an event register in the access cycle
   task automatic event_read_check(input logic [11:0] addr, input logic [31:0] expected);
+    if (last_write) idle(1);
     ev_req.wr = 1'b0;
     ev_req.rd = 1'b1;
     ev_req.addr = addr;
     ev_req.wdata = '0;
     #1;
     if (ev_err !== 1'b0 || ev_rdata !== expected) begin
-      fail($sformatf("event read %03h gave %08h err %b, expected %08h", addr, ev_rdata, ev_err,
-                     expected));
+      fail($sformatf(
+           "event read %03h gave %08h err %b, expected %08h", addr, ev_rdata, ev_err, expected));
     end
     idle(1);
   endtask
@@ -1507,6 +1553,7 @@ module tb_agr_phc;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     if (rng_state == 0) rng_state = 1;
     cycle_count = 0;
+    last_write = 0;
     req = '0;
     snap_req = '0;
     m_reset();
