@@ -384,8 +384,8 @@ module agr_phc
   // ==========================================================================
   // The amount of the next edge, min(remainder, rate) after this edge, is
   // registered as a magnitude (slew_delta_r), and the sign is applied on the
-  // way into the time-of-day sum. A rate write compares the remainder with
-  // the written data directly, so the access decode only picks the result.
+  // way into the time-of-day sum. A rate write takes effect at once, so the
+  // remainder is compared with the written data in its access cycle.
   // A negative total enters as its complement, its magnitude less one unit
   // of the high half, and slew_extra_r holds that unit.
   logic [SLEW_RATE_W-1:0] rate_written;
@@ -396,10 +396,9 @@ module agr_phc
   logic [SLEW_HIGH_W-1:0] mag_high_left;
   logic [SLEW_MAG_W-1:0] mag_left;
   logic mag_high_set;
+  logic [SLEW_RATE_W-1:0] rate_next;
   logic covers_rate;
-  logic covers_written;
-  logic [SLEW_RATE_W-1:0] amount_kept;
-  logic [SLEW_RATE_W-1:0] amount_written;
+  logic [SLEW_RATE_W-1:0] amount;
   logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
@@ -438,18 +437,12 @@ module agr_phc
   assign mag_left = {mag_high_left, mag_low_left[SLEW_LOW_W-1:0]};
   assign mag_high_set = (mag_high != '0) | slew_extra_r;
 
-  // The amount equals the rate whenever the remainder reaches it, so the
-  // remainder left covers the same rate again exactly when it is twice that.
-  // Below the rate the remainder empties and the kept amount is zero.
-  assign covers_rate = mag_high_set || (mag_low >= {slew_rate_r, 1'b0});
-
   // Without the high half the remainder is at least the amount, so what is
   // left after this edge is the low difference alone.
-  assign covers_written = mag_high_set
-      || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_written));
-
-  assign amount_kept = covers_rate ? slew_rate_r : mag_left[SLEW_RATE_W-1:0];
-  assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
+  assign rate_next = write_slew_rate ? rate_written : slew_rate_r;
+  assign covers_rate = mag_high_set
+      || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_next));
+  assign amount = covers_rate ? rate_next : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
     slew_neg_nxt = slew_neg_r[0];
@@ -461,7 +454,7 @@ module agr_phc
     end else begin
       slew_mag_nxt   = mag_left;
       slew_extra_nxt = slew_extra_r & ~mag_borrow;
-      slew_delta_nxt = write_slew_rate ? amount_written : amount_kept;
+      slew_delta_nxt = amount;
     end
   end
 
