@@ -440,8 +440,7 @@ module agr_phc
   // Without the high half the remainder is at least the amount, so what is
   // left after this edge is the low difference alone.
   assign rate_next = write_slew_rate ? rate_written : slew_rate_r;
-  assign covers_rate = mag_high_set
-      || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_next));
+  assign covers_rate = mag_high_set || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_next));
   assign amount = covers_rate ? rate_next : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
@@ -669,10 +668,8 @@ module agr_phc
   logic [RES_PAD_W-1:0] res_high_nxt;
   logic [RES_GROUPS-1:0] group_carry;
 
-  // The masks are kept as built from the register, because synthesis
-  // otherwise folds the low carry into the front of their AND chains.
-  (* keep *) logic [RES_PAD_W-1:0] toggle_mask;
-  (* keep *) logic [RES_GROUPS-1:0] below_ones;
+  logic [RES_PAD_W-1:0] toggle_mask;
+  logic [RES_GROUPS-1:0] below_ones;
 
   // The low sum is split at its half, its upper half summed for both carries,
   // so the carry into the high groups passes half the bits. The halves are
