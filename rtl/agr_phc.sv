@@ -254,23 +254,21 @@ module agr_phc
       .o_q    (incr_r)
   );
 
-  // Banks read only as the true value hold it inverted, so the inverted
-  // outputs of their flip-flops give it with no inverter.
-  frac_t incr_stage_n;
-
-  agr_bank #(
+  // APB-only settings
+  // These latch banks open in the cycle after their write and take the held
+  // write word, because PWDATA may already carry the next transfer then.
+  agr_latch_bank #(
       .WIDTH      (FRAC_W),
+      .CHECK_HOLD (1'b0),
       .RESET      (1'b1),
-      .RESET_VALUE(~INCR_NOMINAL.frac)
+      .RESET_VALUE(INCR_NOMINAL.frac)
   ) u_incr_stage_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_incr_frac),
-      .i_d    (~i_reg.wdata),
-      .o_q    (incr_stage_n)
+      .i_d    (i_reg.wdata_held),
+      .o_q    (incr_stage_r)
   );
-
-  assign incr_stage_r = ~incr_stage_n;
 
   // Shadow words take the time of day at a capture and the data at a write,
   // which come from different words and never meet.
@@ -386,8 +384,8 @@ module agr_phc
   // ==========================================================================
   // The amount of the next edge, min(remainder, rate) after this edge, is
   // registered as a magnitude (slew_delta_r), and the sign is applied on the
-  // way into the time-of-day sum. A rate write compares the remainder with
-  // the written data directly, so the access decode only picks the result.
+  // way into the time-of-day sum. A rate write takes effect at once, so the
+  // remainder is compared with the written data in its access cycle.
   // A negative total enters as its complement, its magnitude less one unit
   // of the high half, and slew_extra_r holds that unit.
   logic [SLEW_RATE_W-1:0] rate_written;
@@ -398,38 +396,34 @@ module agr_phc
   logic [SLEW_HIGH_W-1:0] mag_high_left;
   logic [SLEW_MAG_W-1:0] mag_left;
   logic mag_high_set;
+  logic [SLEW_RATE_W-1:0] rate_next;
   logic covers_rate;
-  logic covers_written;
-  logic [SLEW_RATE_W-1:0] amount_kept;
-  logic [SLEW_RATE_W-1:0] amount_written;
+  logic [SLEW_RATE_W-1:0] amount;
   logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
 
-  logic [SLEW_TOTAL_W-1:0] slew_total_n;
-
-  agr_bank #(
-      .WIDTH      (SLEW_TOTAL_W),
-      .RESET      (1'b1),
-      .RESET_VALUE('1)
+  agr_latch_bank #(
+      .WIDTH     (SLEW_TOTAL_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_slew_total_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_slew_total),
-      .i_d    (~i_reg.wdata),
-      .o_q    (slew_total_n)
+      .i_d    (i_reg.wdata_held),
+      .o_q    (slew_total_r)
   );
 
-  assign slew_total_r = ~slew_total_n;
-
-  agr_bank #(
-      .WIDTH(SLEW_RATE_W),
-      .RESET(1'b1)
+  agr_latch_bank #(
+      .WIDTH     (SLEW_RATE_W),
+      .CHECK_HOLD(1'b0),
+      .RESET     (1'b1)
   ) u_slew_rate_bank (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (write_slew_rate),
-      .i_d    (rate_written),
+      .i_d    (i_reg.wdata_held[SLEW_RATE_W-1:0]),
       .o_q    (slew_rate_r)
   );
 
@@ -443,18 +437,11 @@ module agr_phc
   assign mag_left = {mag_high_left, mag_low_left[SLEW_LOW_W-1:0]};
   assign mag_high_set = (mag_high != '0) | slew_extra_r;
 
-  // The amount equals the rate whenever the remainder reaches it, so the
-  // remainder left covers the same rate again exactly when it is twice that.
-  // Below the rate the remainder empties and the kept amount is zero.
-  assign covers_rate = mag_high_set || (mag_low >= {slew_rate_r, 1'b0});
-
   // Without the high half the remainder is at least the amount, so what is
   // left after this edge is the low difference alone.
-  assign covers_written = mag_high_set
-      || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_written));
-
-  assign amount_kept = covers_rate ? slew_rate_r : mag_left[SLEW_RATE_W-1:0];
-  assign amount_written = covers_written ? rate_written : mag_left[SLEW_RATE_W-1:0];
+  assign rate_next = write_slew_rate ? rate_written : slew_rate_r;
+  assign covers_rate = mag_high_set || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_next));
+  assign amount = covers_rate ? rate_next : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
     slew_neg_nxt = slew_neg_r[0];
@@ -466,7 +453,7 @@ module agr_phc
     end else begin
       slew_mag_nxt   = mag_left;
       slew_extra_nxt = slew_extra_r & ~mag_borrow;
-      slew_delta_nxt = write_slew_rate ? amount_written : amount_kept;
+      slew_delta_nxt = amount;
     end
   end
 
@@ -681,10 +668,8 @@ module agr_phc
   logic [RES_PAD_W-1:0] res_high_nxt;
   logic [RES_GROUPS-1:0] group_carry;
 
-  // The masks are kept as built from the register, because synthesis
-  // otherwise folds the low carry into the front of their AND chains.
-  (* keep *) logic [RES_PAD_W-1:0] toggle_mask;
-  (* keep *) logic [RES_GROUPS-1:0] below_ones;
+  logic [RES_PAD_W-1:0] toggle_mask;
+  logic [RES_GROUPS-1:0] below_ones;
 
   // The low sum is split at its half, its upper half summed for both carries,
   // so the carry into the high groups passes half the bits. The halves are
@@ -911,6 +896,18 @@ module agr_phc
   assert property (o_snap_ack != '0 |=> $stable(o_snap));
   a_snap_rise :
   assert property (past_valid_r |-> (o_snap_ack & ~$past(o_snap_ack) & ~$past(i_snap_req)) == '0);
+
+  // held write word of the latch settings
+  // The word changes at the write edge and must not change again at the edge
+  // that closes the latches.
+  logic latch_write;
+
+  assign latch_write = write_incr_frac | write_slew_total | write_slew_rate;
+
+  a_write_word_held :
+  assert property (latch_write |=> ##1 $stable(i_reg.wdata_held));
+  a_write_word_value :
+  assert property (latch_write |=> i_reg.wdata_held == $past(i_reg.wdata));
 
   // increment from 1 ns to 4 ns less one fraction unit
   a_incr_range :
