@@ -107,38 +107,40 @@ module agr_tsq
     logic [OPERAND_W-1:0] value;
   } offer_t;
 
+  // tag fields of an egress entry
   typedef struct packed {
     logic [1:0]  msg_type;
     logic [7:0]  domain;
     logic [15:0] seq_id;
-    tsq_time_t   time_word;
-    epoch_t      epoch;
-  } tx_hold_t;
+  } tx_tag_t;
 
+  // time word and epoch of an egress or event entry
   typedef struct packed {
     tsq_time_t time_word;
     epoch_t    epoch;
-  } event_hold_t;
+  } stamp_t;
 
   // ==========================================================================
   // Egress and event holding registers
   // ==========================================================================
-  logic        [     SOURCES-1:0] request;
-  logic        [     SOURCES-1:0] grant;
-  logic        [   NUM_PORTS-1:0] tx_grant;
-  logic        [EVENT_INPUTS-1:0] event_grant;
+  logic    [     SOURCES-1:0] request;
+  logic    [     SOURCES-1:0] grant;
+  logic    [   NUM_PORTS-1:0] tx_grant;
+  logic    [EVENT_INPUTS-1:0] event_grant;
 
-  logic        [   NUM_PORTS-1:0] tx_pending_r;
-  logic        [   NUM_PORTS-1:0] tx_pending_nxt;
-  logic        [   NUM_PORTS-1:0] tx_load;
-  logic        [   NUM_PORTS-1:0] tx_lost;
-  tx_hold_t    [   NUM_PORTS-1:0] tx_hold_r;
+  logic    [   NUM_PORTS-1:0] tx_pending_r;
+  logic    [   NUM_PORTS-1:0] tx_pending_nxt;
+  logic    [   NUM_PORTS-1:0] tx_load;
+  logic    [   NUM_PORTS-1:0] tx_lost;
+  tx_tag_t [   NUM_PORTS-1:0] tx_tag_r;
+  stamp_t  [   NUM_PORTS-1:0] tx_stamp_in;
+  stamp_t  [   NUM_PORTS-1:0] tx_stamp;
 
-  logic        [EVENT_INPUTS-1:0] event_pending_r;
-  logic        [EVENT_INPUTS-1:0] event_pending_nxt;
-  logic        [EVENT_INPUTS-1:0] event_load;
-  logic        [EVENT_INPUTS-1:0] event_lost;
-  event_hold_t [EVENT_INPUTS-1:0] event_hold_r;
+  logic    [EVENT_INPUTS-1:0] event_pending_r;
+  logic    [EVENT_INPUTS-1:0] event_pending_nxt;
+  logic    [EVENT_INPUTS-1:0] event_load;
+  logic    [EVENT_INPUTS-1:0] event_lost;
+  stamp_t  [EVENT_INPUTS-1:0] event_hold_r;
 
   assign tx_grant    = grant[TX_FIRST+:NUM_PORTS];
   assign event_grant = grant[EVENT_FIRST+:EVENT_INPUTS];
@@ -163,32 +165,40 @@ module agr_tsq
     end
   end
 
-  // held values are read only while pending
+  // Held values are read only while pending. The path keeps its time word
+  // and epoch until the next frame's sample, at least two cycles after the
+  // valid, so they go to latches. The tag can follow the next frame in the
+  // cycle after the valid, so it stays in a register bank.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_hold
-    tx_hold_t tx_in;
-
-    assign tx_in = '{
-            msg_type: i_tx_desc[port].msg_type[1:0],
-            domain: i_tx_desc[port].domain,
-            seq_id: i_tx_desc[port].seq_id,
+    assign tx_stamp_in[port] = '{
             time_word: '{sec: i_tx_tod[port].sec[1:0], nsec: i_tx_tod[port].nsec},
             epoch: i_tx_epoch[port]
         };
 
     agr_bank #(
-        .WIDTH($bits(tx_hold_t))
-    ) u_hold (
+        .WIDTH($bits(tx_tag_t))
+    ) u_tag (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (tx_load[port]),
-        .i_d    (tx_in),
-        .o_q    (tx_hold_r[port])
+        .i_d    ({i_tx_desc[port].msg_type[1:0], i_tx_desc[port].domain, i_tx_desc[port].seq_id}),
+        .o_q    (tx_tag_r[port])
+    );
+
+    agr_latch_bank #(
+        .WIDTH($bits(stamp_t))
+    ) u_stamp (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (tx_load[port]),
+        .i_d    (tx_stamp_in[port]),
+        .o_q    (tx_stamp[port])
     );
   end
 
   for (genvar input_index = 0; input_index < EVENT_INPUTS; input_index++) begin : g_event_hold
     agr_bank #(
-        .WIDTH($bits(event_hold_t))
+        .WIDTH($bits(stamp_t))
     ) u_hold (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -221,11 +231,11 @@ module agr_tsq
       offer[port].value = ~i_rx_corr_n[port][OPERAND_LSB+:OPERAND_W];
 
       offer[TX_FIRST+port].tag.port = TAG_PORT_W'(port);
-      offer[TX_FIRST+port].tag.msg_type = tx_hold_r[port].msg_type;
-      offer[TX_FIRST+port].tag.domain = tx_hold_r[port].domain;
-      offer[TX_FIRST+port].tag.seq_id = tx_hold_r[port].seq_id;
-      offer[TX_FIRST+port].epoch = tx_hold_r[port].epoch;
-      offer[TX_FIRST+port].value = tx_hold_r[port].time_word;
+      offer[TX_FIRST+port].tag.msg_type = tx_tag_r[port].msg_type;
+      offer[TX_FIRST+port].tag.domain = tx_tag_r[port].domain;
+      offer[TX_FIRST+port].tag.seq_id = tx_tag_r[port].seq_id;
+      offer[TX_FIRST+port].epoch = tx_stamp[port].epoch;
+      offer[TX_FIRST+port].value = tx_stamp[port].time_word;
     end
     for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
       offer[EVENT_FIRST+input_index].tag.kind = 1'b1;
@@ -295,14 +305,14 @@ module agr_tsq
   assign tod_low     = {i_tod.nsec[OPERAND_W-SUB_NS_W-1:0], i_tod.frac[FRAC_W-1-:SUB_NS_W]};
   // The three terms meet in one carry-save level kept as built, so a single
   // carry chain follows it.
-  (* keep *) logic [OPERAND_W-1:0] low_sum;
-  (* keep *) logic [OPERAND_W-1:0] low_carry;
+  (* keep *)logic [OPERAND_W-1:0] low_sum;
+  (* keep *)logic [OPERAND_W-1:0] low_carry;
 
-  assign low_sum     = tod_low ^ s0_offer.value ^ residence_n;
+  assign low_sum = tod_low ^ s0_offer.value ^ residence_n;
   assign low_carry   = (tod_low & s0_offer.value) | (tod_low & residence_n) |
       (s0_offer.value & residence_n);
-  assign low         = LOW_W'(low_sum) + LOW_W'({low_carry, 1'b0}) + ROUND_IN;
-  assign step_up     = low[LOW_W-1:OPERAND_W] - 2'(since[OPERAND_W]) - 2'(since[OPERAND_W-1]);
+  assign low = LOW_W'(low_sum) + LOW_W'({low_carry, 1'b0}) + ROUND_IN;
+  assign step_up = low[LOW_W-1:OPERAND_W] - 2'(since[OPERAND_W]) - 2'(since[OPERAND_W-1]);
 
   always_comb begin
     intake.step = s0_offer.epoch != i_epoch;
@@ -543,6 +553,25 @@ module agr_tsq
   assert property (s1_valid_r |-> entry.time_word.nsec < NSEC_PER_SEC);
   a_pipe_order :
   assert property (s0_valid_r |=> s1_valid_r ##1 (push_r || refuse_r));
+`endif
+
+  // The proofs read the latch banks as registers that load at the enable
+  // edge, which holds only while each path keeps its stamp through the next
+  // cycle.
+`ifdef FORMAL
+  logic   [NUM_PORTS-1:0] tx_load_r = '0;
+  stamp_t [NUM_PORTS-1:0] tx_stamp_at_load_r;
+
+  always_ff @(posedge i_clk) begin
+    tx_load_r          <= tx_load & {NUM_PORTS{i_rst_n}};
+    tx_stamp_at_load_r <= tx_stamp_in;
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (tx_load_r[port]) assume (tx_stamp_in[port] == tx_stamp_at_load_r[port]);
+    end
+  end
 `endif
 
 endmodule

@@ -663,15 +663,19 @@ module tb_agr_tsq #(
     return desc;
   endfunction
 
-  // drives for one core cycle from the next edge
+  // Drives for one core cycle from the next edge. As the path does, a port
+  // keeps its time word and epoch through the cycle after its valid, while
+  // its descriptor may already change.
   task automatic egress_pulse(input logic [NUM_PORTS-1:0] ports, input bit old_epoch);
     for (int port = 0; port < NUM_PORTS; port++) begin
       tx_desc[port] <= random_desc();
-      tx_tod[port] <= '{
-          sec: 48'({next_random(), next_random()}),
-          nsec: 30'(pick(0, 999_999_999))
-      };
-      tx_epoch[port] <= old_epoch ? time_epoch - 2'd1 : time_epoch;
+      if (!tx_valid[port]) begin
+        tx_tod[port] <= '{
+            sec: 48'({next_random(), next_random()}),
+            nsec: 30'(pick(0, 999_999_999))
+        };
+        tx_epoch[port] <= old_epoch ? time_epoch - 2'd1 : time_epoch;
+      end
     end
     tx_valid <= ports;
   endtask
@@ -803,7 +807,7 @@ module tb_agr_tsq #(
   endtask
 
   task automatic access (input bit write, input logic [11:0] addr);
-    reg_req <= '{wr: write, rd: !write, addr: addr, wdata: {next_random()}};
+    reg_req <= '{wr: write, rd: !write, addr: addr, wdata: {next_random()}, wdata_held: reg_req.wdata};
   endtask
 
   // one cycle with a register access and nothing else
