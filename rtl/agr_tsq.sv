@@ -438,14 +438,16 @@ module agr_tsq
   localparam int DROPS_LOW_W = LOST_W + 1;
   localparam int DROPS_HIGH_W = DROPS_W - DROPS_LOW_W;
 
+  // The count and the increment of the upper bits are kept as nets of their
+  // own, because synthesis otherwise chains the increment behind the count
+  // as a ripple and misses the clock there.
   logic [DROP_SOURCES-1:0] lost;
-  // Kept as a net of its own, because synthesis otherwise chains the
-  // increment of TSQ_DROPS behind the count and misses the clock there.
   (* keep *)
   logic [      LOST_W-1:0] lost_count;
   logic [     DROPS_W-1:0] drops_r;
   logic [   DROPS_LOW_W:0] drops_low;
   logic [DROPS_HIGH_W-1:0] drops_high;
+  (* keep *)
   logic [DROPS_HIGH_W-1:0] drops_next_high;
 
   assign lost = {refuse_r, event_lost, tx_lost, i_rx_drop};
