@@ -151,10 +151,14 @@ module agr_tfollow
   logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
   logic slip_r, slip_nxt;
   logic signed [FILTER_W-1:0] filter_r, filter_nxt;
+  logic [FILTER_W-1:0] filter_n_r;
   logic [COUNT_W-1:0] count_r, count_nxt;
   logic locked_r, locked_nxt;
 
   assign ctrl_rst_n = i_rst_n & i_core_rst_n;
+
+  // The filter is kept inverted, as its subtract reads it.
+  assign filter_r = ~filter_n_r;
 
   // the loop runs from the phase set on
   logic loop_run;
@@ -246,7 +250,13 @@ module agr_tfollow
   // result is the rounding half.
   assign kp_offset = kp_used - KP_SHIFT_MIN;
   assign ki_offset = ki_used - KI_SHIFT_MIN;
-  assign prop_copy = (INCR_W + 1)'(err_r >>> kp_offset);
+
+  // The last single-bit step of the copy's shift and the select of the
+  // reset gain form one three-way select, so the valid level meets one
+  // gate.
+  logic signed [INCR_W:0] prop_even;
+  assign prop_even = (INCR_W + 1)'(err_r >>> {kp_offset[SHIFT_W-1:1], 1'b0});
+  assign prop_copy = kp_offset[0] ? prop_even >>> 1 : prop_even;
   assign prop_reset = (INCR_W + 1)'(err_r >>> (TF_CFG_RESET.kp_shift - KP_SHIFT_MIN));
   assign prop_wide = i_cfg_valid ? prop_copy : prop_reset;
 
@@ -446,7 +456,7 @@ module agr_tfollow
       integ_r  <= '0;
       err_r    <= '0;
       slip_r   <= 1'b0;
-      filter_r <= '0;
+      filter_n_r <= '1;
       count_r  <= '0;
       locked_r <= 1'b0;
     end else begin
@@ -454,7 +464,7 @@ module agr_tfollow
       integ_r  <= integ_nxt;
       err_r    <= err_nxt;
       slip_r   <= slip_nxt;
-      filter_r <= filter_nxt;
+      filter_n_r <= ~filter_nxt;
       count_r  <= count_nxt;
       locked_r <= locked_nxt;
     end
