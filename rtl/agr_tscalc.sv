@@ -28,10 +28,7 @@ module agr_tscalc
 
   // fraction kept in 2^-16 ns, since the latency and hint have no finer bits
   localparam int FRAC_HI_W = FRAC_W / 2;
-  localparam int CARRY_W = HINT_W - FRAC_HI_W + 2;
-  localparam int HALF_W = LAT_W + 1;
-  localparam logic [HALF_W-1:0] HALF_NS = HALF_W'(1) << (FRAC_HI_W - 1);
-  localparam logic [NSEC_W:0] NSEC_MINUS_SEC = -(NSEC_W + 1)'(NSEC_PER_SEC);
+  localparam int HALF_NS = 1 << (FRAC_HI_W - 1);
   localparam int TS_LSB = 8;
   localparam int TS_W = 32;
 
@@ -271,41 +268,55 @@ module agr_tscalc
     // ========================================================================
     // Time-of-day operand
     // ========================================================================
-    // frac + 1/2 ns + L at the sample and H in the next cycle give the carry
-    // into the nanoseconds, which then wrap at 10^9 with the sum and the sum
-    // minus 10^9 side by side.
-    sec_t                sec_r;
-    nsec_t               nsec_r;
-    logic  [ HALF_W-1:0] round_r;
-    logic  [CARRY_W-1:0] round_carry;
-    nsec_t               nsec_sum;
-    logic  [   NSEC_W:0] nsec_wrap;
-    logic                second_carry;
+    // The nanoseconds and the upper fraction form one word in 2^-16 ns. It
+    // takes L + 1/2 ns at the sample and H in the next cycle, which leaves the
+    // rounded nanoseconds in its upper bits. The adds cover the lower 32 bits
+    // only, and the upper bits take each carry out a cycle later. The wrap at
+    // 10^9 and the second carried are applied on the way out.
+    localparam int TIME_W = NSEC_W + FRAC_HI_W;
+    localparam int TIME_LOW_W = HINT_W;
+    localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
+    // below 2^17 once wrapped, since the carry in is at most 65,793 ns
+    localparam int WRAP_W = 17;
+    localparam logic [WRAP_W-1:0] WRAP_LESS = WRAP_W'(-(NSEC_W + 1)'(NSEC_PER_SEC));
 
-    assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(i_hint)) >> FRAC_HI_W);
-    assign nsec_sum = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
-    assign nsec_wrap = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) + NSEC_MINUS_SEC;
-    assign second_carry = acc_step_r && !nsec_wrap[NSEC_W];
+    logic  [     TIME_W-1:0] time_r;
+    logic  [ TIME_LOW_W-1:0] time_low_base;
+    logic  [ TIME_LOW_W-1:0] time_low_add;
+    logic  [   TIME_LOW_W:0] time_low_sum;
+    logic  [TIME_HIGH_W-1:0] time_high_next;
+    logic                    time_carry_r;
+    sec_t                    sec_r;
+    nsec_t                   nsec_sum;
+    logic                    wrap;
+    logic  [     WRAP_W-1:0] nsec_less;
+
+    // one adder for both steps
+    assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) : i_hint;
+    assign time_low_base = i_sample ? {i_tod.nsec[TIME_LOW_W-FRAC_HI_W-1:0], i_tod.frac[FRAC_W-1:FRAC_HI_W]} :
+        time_r[TIME_LOW_W-1:0];
+    assign time_low_sum = (TIME_LOW_W + 1)'(time_low_base) + (TIME_LOW_W + 1)'(time_low_add);
+    assign time_high_next = i_sample ? i_tod.nsec[NSEC_W-1-:TIME_HIGH_W] :
+        time_r[TIME_W-1-:TIME_HIGH_W] + TIME_HIGH_W'(time_carry_r);
 
     agr_bank #(
-        .WIDTH(HALF_W)
-    ) u_round_bank (
-        .i_clk(i_clk),
+        .WIDTH(TIME_LOW_W + 1)
+    ) u_time_low_bank (
+        .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en(i_sample || hint_take),
-        .i_d    (i_sample ? HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS :
-            HALF_W'(round_carry)),
-        .o_q(round_r)
+        .i_en   (i_sample || hint_take),
+        .i_d    (time_low_sum),
+        .o_q    ({time_carry_r, time_r[TIME_LOW_W-1:0]})
     );
 
     agr_bank #(
-        .WIDTH(NSEC_W)
-    ) u_nsec_bank (
+        .WIDTH(TIME_HIGH_W)
+    ) u_time_high_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample || acc_step_r),
-        .i_d    (i_sample ? i_tod.nsec : second_carry ? nsec_wrap[NSEC_W-1:0] : nsec_sum),
-        .o_q    (nsec_r)
+        .i_en   (i_sample || hint_take || acc_step_r),
+        .i_d    (time_high_next),
+        .o_q    (time_r[TIME_W-1-:TIME_HIGH_W])
     );
 
     agr_bank #(
@@ -313,12 +324,16 @@ module agr_tscalc
     ) u_sec_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample || second_carry),
-        .i_d    (i_sample ? i_tod.sec : sec_r + 1'b1),
+        .i_en   (i_sample),
+        .i_d    (i_tod.sec),
         .o_q    (sec_r)
     );
 
-    assign o_tod_op = '{sec: sec_r, nsec: nsec_r};
+    assign nsec_sum  = time_r[TIME_W-1-:NSEC_W];
+    assign wrap      = nsec_sum >= NSEC_PER_SEC;
+    assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
+
+    assign o_tod_op  = '{sec: sec_r + SEC_W'(wrap), nsec: wrap ? NSEC_W'(nsec_less) : nsec_sum};
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_ingress;
