@@ -272,13 +272,18 @@ module agr_tscalc
     // takes L + 1/2 ns at the sample and H in the next cycle, which leaves the
     // rounded nanoseconds in its upper bits. The adds cover the lower 32 bits
     // only, and the upper bits take each carry out a cycle later. The wrap at
-    // 10^9 and the second carried are applied on the way out.
+    // 10^9 is decided with the last carry and applied on the way out, with
+    // the second it carries.
     localparam int TIME_W = NSEC_W + FRAC_HI_W;
     localparam int TIME_LOW_W = HINT_W;
     localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
     // below 2^17 once wrapped, since the carry in is at most 65,793 ns
     localparam int WRAP_W = 17;
     localparam logic [WRAP_W-1:0] WRAP_LESS = WRAP_W'(-(NSEC_W + 1)'(NSEC_PER_SEC));
+    // the carried second is added in two halves, the upper one's carry in
+    // decided with the wrap
+    localparam int SEC_LOW_W = SEC_W / 2;
+    localparam nsec_t NSEC_CARRIED = NSEC_PER_SEC - (NSEC_W'(1) << (TIME_LOW_W - FRAC_HI_W));
 
     logic  [     TIME_W-1:0] time_r;
     logic  [ TIME_LOW_W-1:0] time_low_base;
@@ -288,7 +293,10 @@ module agr_tscalc
     logic                    time_carry_r;
     sec_t                    sec_r;
     nsec_t                   nsec_sum;
-    logic                    wrap;
+    logic                    wrap_next;
+    logic                    sec_high_next;
+    logic                    sec_high_r;
+    logic                    wrap_r;
     logic  [     WRAP_W-1:0] nsec_less;
 
     // one adder for both steps
@@ -309,14 +317,19 @@ module agr_tscalc
         .o_q    ({time_carry_r, time_r[TIME_LOW_W-1:0]})
     );
 
+    assign nsec_sum = time_r[TIME_W-1-:NSEC_W];
+    assign wrap_next = acc_step_r && !i_sample &&
+        (time_carry_r ? nsec_sum >= NSEC_CARRIED : nsec_sum >= NSEC_PER_SEC);
+    assign sec_high_next = wrap_next && &sec_r[SEC_LOW_W-1:0];
+
     agr_bank #(
-        .WIDTH(TIME_HIGH_W)
+        .WIDTH(TIME_HIGH_W + 2)
     ) u_time_high_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_sample || hint_take || acc_step_r),
-        .i_d    (time_high_next),
-        .o_q    (time_r[TIME_W-1-:TIME_HIGH_W])
+        .i_d    ({sec_high_next, wrap_next, time_high_next}),
+        .o_q    ({sec_high_r, wrap_r, time_r[TIME_W-1-:TIME_HIGH_W]})
     );
 
     agr_bank #(
@@ -329,11 +342,15 @@ module agr_tscalc
         .o_q    (sec_r)
     );
 
-    assign nsec_sum  = time_r[TIME_W-1-:NSEC_W];
-    assign wrap      = nsec_sum >= NSEC_PER_SEC;
     assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
 
-    assign o_tod_op  = '{sec: sec_r + SEC_W'(wrap), nsec: wrap ? NSEC_W'(nsec_less) : nsec_sum};
+    assign o_tod_op = '{
+            sec: {
+              sec_r[SEC_W-1:SEC_LOW_W] + (SEC_W - SEC_LOW_W)'(sec_high_r),
+              sec_r[SEC_LOW_W-1:0] + SEC_LOW_W'(wrap_r)
+            },
+            nsec: wrap_r ? NSEC_W'(nsec_less) : nsec_sum
+        };
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_ingress;
