@@ -172,38 +172,36 @@ module agr_tscalc
     // ========================================================================
     // R + L at the sample, and R + L + H a cycle later, when the hint is
     // valid. The register then takes the new correctionField, since the next
-    // sample comes only after the frame has left.
+    // sample comes only after the frame has left. Each step adds in the low
+    // half and picks the high half or its increment by the carry, and both
+    // steps share the increment. A hint reaches the operand late in its
+    // cycle, so it meets 16-bit adds only.
     logic         [HALF_OP_W:0] latency_low;
-    half_t                      sample_high;
-    (* keep *)half_t                      sample_high_carried;
+    logic         [HALF_OP_W:0] hint_low;
+    half_t                      high_base;
     (* keep *)half_t                      high_carried;
-    logic                       quarter_carry;
-    logic                       half_carry;
-    corr_t                      hint_sum;
+    logic                       high_carry;
+    half_t                      high_next;
 
     (* keep *)quarter_sum_t               hint_lower;
     (* keep *)quarter_sum_t               hint_upper;
     (* keep *)quarter_sum_t               hint_upper_carried;
 
     assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + (HALF_OP_W + 1)'(i_latency);
-    assign sample_high_carried = i_corr_time[CORR_W-1:HALF_OP_W] + 1'b1;
-    assign sample_high = latency_low[HALF_OP_W] ? sample_high_carried :
-        i_corr_time[CORR_W-1:HALF_OP_W];
-
     assign hint_lower = quarter_sum_t'(operand_r[QUARTER_W-1:0]) +
         quarter_sum_t'(i_hint[QUARTER_W-1:0]);
     assign hint_upper = quarter_sum_t'(operand_r[HALF_OP_W-1:QUARTER_W]) +
         quarter_sum_t'(i_hint[HALF_OP_W-1:QUARTER_W]);
     assign hint_upper_carried = quarter_sum_t'(operand_r[HALF_OP_W-1:QUARTER_W]) +
         quarter_sum_t'(i_hint[HALF_OP_W-1:QUARTER_W]) + 1'b1;
-    assign quarter_carry = hint_lower[QUARTER_W];
-    assign half_carry = quarter_carry ? hint_upper_carried[QUARTER_W] : hint_upper[QUARTER_W];
-    assign high_carried = operand_r[CORR_W-1:HALF_OP_W] + 1'b1;
-    assign hint_sum = {
-      half_carry ? high_carried : operand_r[CORR_W-1:HALF_OP_W],
-      quarter_carry ? hint_upper_carried[QUARTER_W-1:0] : hint_upper[QUARTER_W-1:0],
-      hint_lower[QUARTER_W-1:0]
+    assign hint_low = {
+      hint_lower[QUARTER_W] ? hint_upper_carried : hint_upper, hint_lower[QUARTER_W-1:0]
     };
+
+    assign high_base = i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : operand_r[CORR_W-1:HALF_OP_W];
+    assign high_carried = high_base + 1'b1;
+    assign high_carry = i_sample ? latency_low[HALF_OP_W] : hint_low[HALF_OP_W];
+    assign high_next = high_carry ? high_carried : high_base;
 
     agr_bank #(
         .WIDTH(EPOCH_W)
@@ -223,8 +221,9 @@ module agr_tscalc
 
     assign hint_take = hint_step_r && !i_sample;
     assign operand_en = i_sample || hint_step_r || i_corr_load;
-    assign operand_d  = ({CORR_W{i_sample}} & {sample_high, latency_low[HALF_OP_W-1:0]}) |
-        ({CORR_W{hint_take}} & hint_sum) | ({CORR_W{i_corr_load}} & i_corr_value);
+    assign operand_d = ({CORR_W{i_sample}} & {high_next, latency_low[HALF_OP_W-1:0]}) |
+        ({CORR_W{hint_take}} & {high_next, hint_low[HALF_OP_W-1:0]}) |
+        ({CORR_W{i_corr_load}} & i_corr_value);
 
     agr_bank #(
         .WIDTH(CORR_W)
