@@ -174,8 +174,7 @@ module agr_tscalc
     // valid. The register then takes the new correctionField, since the next
     // sample comes only after the frame has left. Each step adds in the low
     // half and picks the high half or its increment by the carry, and both
-    // steps share the increment. A hint reaches the operand late in its
-    // cycle, so it meets 16-bit adds only.
+    // steps share the increment.
     logic         [HALF_OP_W:0] latency_low;
     logic         [HALF_OP_W:0] hint_low;
     half_t                      high_base;
@@ -260,6 +259,7 @@ module agr_tscalc
     localparam nsec_t NSEC_CARRIED = NSEC_PER_SEC - (NSEC_W'(1) << (TIME_LOW_W - FRAC_HI_W));
 
     logic  [     TIME_W-1:0] time_r;
+    logic  [ TIME_LOW_W-1:0] tod_low;
     logic  [ TIME_LOW_W-1:0] time_low_base;
     logic  [ TIME_LOW_W-1:0] time_low_add;
     logic  [   TIME_LOW_W:0] time_low_sum;
@@ -275,8 +275,8 @@ module agr_tscalc
 
     // one adder for both steps
     assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) : i_hint;
-    assign time_low_base = i_sample ? {i_tod.nsec[TIME_LOW_W-FRAC_HI_W-1:0], i_tod.frac[FRAC_W-1:FRAC_HI_W]} :
-        time_r[TIME_LOW_W-1:0];
+    assign tod_low = {i_tod.nsec[TIME_LOW_W-FRAC_HI_W-1:0], i_tod.frac[FRAC_W-1:FRAC_HI_W]};
+    assign time_low_base = i_sample ? tod_low : time_r[TIME_LOW_W-1:0];
     assign time_low_sum = (TIME_LOW_W + 1)'(time_low_base) + (TIME_LOW_W + 1)'(time_low_add);
     assign time_high_next = i_sample ? i_tod.nsec[NSEC_W-1-:TIME_HIGH_W] :
         time_r[TIME_W-1-:TIME_HIGH_W] + TIME_HIGH_W'(time_carry_r);
