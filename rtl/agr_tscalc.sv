@@ -28,10 +28,7 @@ module agr_tscalc
 
   // fraction kept in 2^-16 ns, since the latency and hint have no finer bits
   localparam int FRAC_HI_W = FRAC_W / 2;
-  localparam int CARRY_W = HINT_W - FRAC_HI_W + 2;
-  localparam int HALF_W = LAT_W + 1;
-  localparam logic [HALF_W-1:0] HALF_NS = HALF_W'(1) << (FRAC_HI_W - 1);
-  localparam logic [NSEC_W:0] NSEC_MINUS_SEC = -(NSEC_W + 1)'(NSEC_PER_SEC);
+  localparam int HALF_NS = 1 << (FRAC_HI_W - 1);
   localparam int TS_LSB = 8;
   localparam int TS_W = 32;
 
@@ -79,18 +76,14 @@ module agr_tscalc
     // F - L - H at the sample into the low half, as F + ~L + ~H + 2 through
     // one carry-save stage. Both carries out (no borrow) are kept, and the
     // high half takes them less two a cycle later.
-    half_t                      latency_inverted;
-    half_t                      hint_inverted;
-    half_t                      partial_sum;
-    half_t                      partial_carry;
-    half_t                      carry_word;
-    logic         [HALF_OP_W:0] low_sum;
-    logic         [        1:0] carries_r;
-    half_t                      borrow;
-
-    (* keep *)quarter_sum_t               sum_lower;
-    (* keep *)quarter_sum_t               sum_upper;
-    (* keep *)quarter_sum_t               sum_upper_carried;
+    half_t               latency_inverted;
+    half_t               hint_inverted;
+    half_t               partial_sum;
+    half_t               partial_carry;
+    half_t               carry_word;
+    logic  [HALF_OP_W:0] low_sum;
+    logic  [        1:0] carries_r;
+    half_t               borrow;
 
     assign latency_inverted = ~HALF_OP_W'(i_latency);
     assign hint_inverted = ~i_hint;
@@ -101,16 +94,7 @@ module agr_tscalc
     // one of the two ones enters below the shifted carries, the other as the
     // carry in
     assign carry_word = {partial_carry[HALF_OP_W-2:0], 1'b1};
-
-    assign sum_lower = quarter_sum_t'(partial_sum[QUARTER_W-1:0]) +
-        quarter_sum_t'(carry_word[QUARTER_W-1:0]) + 1'b1;
-    assign sum_upper = quarter_sum_t'(partial_sum[HALF_OP_W-1:QUARTER_W]) +
-        quarter_sum_t'(carry_word[HALF_OP_W-1:QUARTER_W]);
-    assign sum_upper_carried = quarter_sum_t'(partial_sum[HALF_OP_W-1:QUARTER_W]) +
-        quarter_sum_t'(carry_word[HALF_OP_W-1:QUARTER_W]) + 1'b1;
-    assign low_sum = {
-      sum_lower[QUARTER_W] ? sum_upper_carried : sum_upper, sum_lower[QUARTER_W-1:0]
-    };
+    assign low_sum = (HALF_OP_W + 1)'(partial_sum) + (HALF_OP_W + 1)'(carry_word) + 1'b1;
 
     // sample values
     agr_bank #(
@@ -126,21 +110,9 @@ module agr_tscalc
     // 0 - 2, 1 - 2 or 2 - 2
     assign borrow = {{(HALF_OP_W - 1) {~&carries_r}}, ^carries_r};
 
-    // The borrow splits at the quarter: the upper quarter is either kept or
-    // taken less one, and that decrement runs beside the lower add.
-    (* keep *)quarter_sum_t                 high_lower;
-    (* keep *)logic         [QUARTER_W-1:0] high_upper_less;
-    logic                         high_upper_borrow;
-    half_t                        high_next;
+    half_t high_next;
 
-    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) +
-        quarter_sum_t'(borrow[QUARTER_W-1:0]);
-    assign high_upper_less = operand_r[CORR_W-1-:QUARTER_W] - 1'b1;
-    assign high_upper_borrow = borrow[HALF_OP_W-1] && !high_lower[QUARTER_W];
-    assign high_next = {
-      high_upper_borrow ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
-      high_lower[QUARTER_W-1:0]
-    };
+    assign high_next = operand_r[CORR_W-1:HALF_OP_W] + borrow;
 
     agr_bank #(
         .WIDTH(HALF_OP_W)
@@ -200,38 +172,35 @@ module agr_tscalc
     // ========================================================================
     // R + L at the sample, and R + L + H a cycle later, when the hint is
     // valid. The register then takes the new correctionField, since the next
-    // sample comes only after the frame has left.
+    // sample comes only after the frame has left. Each step adds in the low
+    // half and picks the high half or its increment by the carry, and both
+    // steps share the increment.
     logic         [HALF_OP_W:0] latency_low;
-    half_t                      sample_high;
-    (* keep *)half_t                      sample_high_carried;
+    logic         [HALF_OP_W:0] hint_low;
+    half_t                      high_base;
     (* keep *)half_t                      high_carried;
-    logic                       quarter_carry;
-    logic                       half_carry;
-    corr_t                      hint_sum;
+    logic                       high_carry;
+    half_t                      high_next;
 
     (* keep *)quarter_sum_t               hint_lower;
     (* keep *)quarter_sum_t               hint_upper;
     (* keep *)quarter_sum_t               hint_upper_carried;
 
     assign latency_low = {1'b0, i_corr_time[HALF_OP_W-1:0]} + (HALF_OP_W + 1)'(i_latency);
-    assign sample_high_carried = i_corr_time[CORR_W-1:HALF_OP_W] + 1'b1;
-    assign sample_high = latency_low[HALF_OP_W] ? sample_high_carried :
-        i_corr_time[CORR_W-1:HALF_OP_W];
-
     assign hint_lower = quarter_sum_t'(operand_r[QUARTER_W-1:0]) +
         quarter_sum_t'(i_hint[QUARTER_W-1:0]);
     assign hint_upper = quarter_sum_t'(operand_r[HALF_OP_W-1:QUARTER_W]) +
         quarter_sum_t'(i_hint[HALF_OP_W-1:QUARTER_W]);
     assign hint_upper_carried = quarter_sum_t'(operand_r[HALF_OP_W-1:QUARTER_W]) +
         quarter_sum_t'(i_hint[HALF_OP_W-1:QUARTER_W]) + 1'b1;
-    assign quarter_carry = hint_lower[QUARTER_W];
-    assign half_carry = quarter_carry ? hint_upper_carried[QUARTER_W] : hint_upper[QUARTER_W];
-    assign high_carried = operand_r[CORR_W-1:HALF_OP_W] + 1'b1;
-    assign hint_sum = {
-      half_carry ? high_carried : operand_r[CORR_W-1:HALF_OP_W],
-      quarter_carry ? hint_upper_carried[QUARTER_W-1:0] : hint_upper[QUARTER_W-1:0],
-      hint_lower[QUARTER_W-1:0]
+    assign hint_low = {
+      hint_lower[QUARTER_W] ? hint_upper_carried : hint_upper, hint_lower[QUARTER_W-1:0]
     };
+
+    assign high_base = i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : operand_r[CORR_W-1:HALF_OP_W];
+    assign high_carried = high_base + 1'b1;
+    assign high_carry = i_sample ? latency_low[HALF_OP_W] : hint_low[HALF_OP_W];
+    assign high_next = high_carry ? high_carried : high_base;
 
     agr_bank #(
         .WIDTH(EPOCH_W)
@@ -251,8 +220,9 @@ module agr_tscalc
 
     assign hint_take = hint_step_r && !i_sample;
     assign operand_en = i_sample || hint_step_r || i_corr_load;
-    assign operand_d  = ({CORR_W{i_sample}} & {sample_high, latency_low[HALF_OP_W-1:0]}) |
-        ({CORR_W{hint_take}} & hint_sum) | ({CORR_W{i_corr_load}} & i_corr_value);
+    assign operand_d = ({CORR_W{i_sample}} & {high_next, latency_low[HALF_OP_W-1:0]}) |
+        ({CORR_W{hint_take}} & {high_next, hint_low[HALF_OP_W-1:0]}) |
+        ({CORR_W{i_corr_load}} & i_corr_value);
 
     agr_bank #(
         .WIDTH(CORR_W)
@@ -271,41 +241,69 @@ module agr_tscalc
     // ========================================================================
     // Time-of-day operand
     // ========================================================================
-    // frac + 1/2 ns + L at the sample and H in the next cycle give the carry
-    // into the nanoseconds, which then wrap at 10^9 with the sum and the sum
-    // minus 10^9 side by side.
-    sec_t                sec_r;
-    nsec_t               nsec_r;
-    logic  [ HALF_W-1:0] round_r;
-    logic  [CARRY_W-1:0] round_carry;
-    nsec_t               nsec_sum;
-    logic  [   NSEC_W:0] nsec_wrap;
-    logic                second_carry;
+    // The nanoseconds and the upper fraction form one word in 2^-16 ns. It
+    // takes L + 1/2 ns at the sample and H in the next cycle, which leaves the
+    // rounded nanoseconds in its upper bits. The adds cover the lower 32 bits
+    // only, and the upper bits take each carry out a cycle later. The wrap at
+    // 10^9 is decided with the last carry and applied on the way out, with
+    // the second it carries.
+    localparam int TIME_W = NSEC_W + FRAC_HI_W;
+    localparam int TIME_LOW_W = HINT_W;
+    localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
+    // below 2^17 once wrapped, since the carry in is at most 65,793 ns
+    localparam int WRAP_W = 17;
+    localparam logic [WRAP_W-1:0] WRAP_LESS = WRAP_W'(-(NSEC_W + 1)'(NSEC_PER_SEC));
+    // the carried second is added in two halves, the upper one's carry in
+    // decided with the wrap
+    localparam int SEC_LOW_W = SEC_W / 2;
+    localparam nsec_t NSEC_CARRIED = NSEC_PER_SEC - (NSEC_W'(1) << (TIME_LOW_W - FRAC_HI_W));
 
-    assign round_carry = CARRY_W'(((HINT_W + 1)'(round_r) + (HINT_W + 1)'(i_hint)) >> FRAC_HI_W);
-    assign nsec_sum = nsec_r + NSEC_W'(round_r[CARRY_W-1:0]);
-    assign nsec_wrap = (NSEC_W + 1)'(nsec_r) + (NSEC_W + 1)'(round_r[CARRY_W-1:0]) + NSEC_MINUS_SEC;
-    assign second_carry = acc_step_r && !nsec_wrap[NSEC_W];
+    logic  [     TIME_W-1:0] time_r;
+    logic  [ TIME_LOW_W-1:0] tod_low;
+    logic  [ TIME_LOW_W-1:0] time_low_base;
+    logic  [ TIME_LOW_W-1:0] time_low_add;
+    logic  [   TIME_LOW_W:0] time_low_sum;
+    logic  [TIME_HIGH_W-1:0] time_high_next;
+    logic                    time_carry_r;
+    sec_t                    sec_r;
+    nsec_t                   nsec_sum;
+    logic                    wrap_next;
+    logic                    sec_high_next;
+    logic                    sec_high_r;
+    logic                    wrap_r;
+    logic  [     WRAP_W-1:0] nsec_less;
+
+    // one adder for both steps
+    assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) : i_hint;
+    assign tod_low = {i_tod.nsec[TIME_LOW_W-FRAC_HI_W-1:0], i_tod.frac[FRAC_W-1:FRAC_HI_W]};
+    assign time_low_base = i_sample ? tod_low : time_r[TIME_LOW_W-1:0];
+    assign time_low_sum = (TIME_LOW_W + 1)'(time_low_base) + (TIME_LOW_W + 1)'(time_low_add);
+    assign time_high_next = i_sample ? i_tod.nsec[NSEC_W-1-:TIME_HIGH_W] :
+        time_r[TIME_W-1-:TIME_HIGH_W] + TIME_HIGH_W'(time_carry_r);
 
     agr_bank #(
-        .WIDTH(HALF_W)
-    ) u_round_bank (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en(i_sample || hint_take),
-        .i_d    (i_sample ? HALF_W'(i_tod.frac[FRAC_W-1:FRAC_HI_W]) + HALF_W'(i_latency) + HALF_NS :
-            HALF_W'(round_carry)),
-        .o_q(round_r)
-    );
-
-    agr_bank #(
-        .WIDTH(NSEC_W)
-    ) u_nsec_bank (
+        .WIDTH(TIME_LOW_W + 1)
+    ) u_time_low_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample || acc_step_r),
-        .i_d    (i_sample ? i_tod.nsec : second_carry ? nsec_wrap[NSEC_W-1:0] : nsec_sum),
-        .o_q    (nsec_r)
+        .i_en   (i_sample || hint_take),
+        .i_d    (time_low_sum),
+        .o_q    ({time_carry_r, time_r[TIME_LOW_W-1:0]})
+    );
+
+    assign nsec_sum = time_r[TIME_W-1-:NSEC_W];
+    assign wrap_next = acc_step_r && !i_sample &&
+        (time_carry_r ? nsec_sum >= NSEC_CARRIED : nsec_sum >= NSEC_PER_SEC);
+    assign sec_high_next = wrap_next && &sec_r[SEC_LOW_W-1:0];
+
+    agr_bank #(
+        .WIDTH(TIME_HIGH_W + 2)
+    ) u_time_high_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample || hint_take || acc_step_r),
+        .i_d    ({sec_high_next, wrap_next, time_high_next}),
+        .o_q    ({sec_high_r, wrap_r, time_r[TIME_W-1-:TIME_HIGH_W]})
     );
 
     agr_bank #(
@@ -313,12 +311,20 @@ module agr_tscalc
     ) u_sec_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample || second_carry),
-        .i_d    (i_sample ? i_tod.sec : sec_r + 1'b1),
+        .i_en   (i_sample),
+        .i_d    (i_tod.sec),
         .o_q    (sec_r)
     );
 
-    assign o_tod_op = '{sec: sec_r, nsec: nsec_r};
+    assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
+
+    assign o_tod_op = '{
+            sec: {
+              sec_r[SEC_W-1:SEC_LOW_W] + (SEC_W - SEC_LOW_W)'(sec_high_r),
+              sec_r[SEC_LOW_W-1:0] + SEC_LOW_W'(wrap_r)
+            },
+            nsec: wrap_r ? NSEC_W'(nsec_less) : nsec_sum
+        };
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_ingress;
