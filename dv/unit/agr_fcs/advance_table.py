@@ -1,14 +1,16 @@
 #!/usr/bin/env python3
 # ============================================================================
-# advance_table.py: shared XOR terms of the FCS four-byte advance
+# advance_table.py: shared XOR terms of the FCS advances
 # ============================================================================
-"""Write the table of the CRC-32 four-byte advance into rtl/agr_fcs.sv.
+"""Write the tables of the CRC-32 advances into rtl/agr_fcs.sv.
 
-The advance over four zero bytes is a 32 by 32 matrix over GF(2). The table
-factors it into shared two-input terms by Paar's greedy method: the pair of
-signals that most rows hold is made a new term, until no pair is shared. Ties
+The advance over four, two or one zero bytes is a 32 by 32 matrix over GF(2).
+Each table factors its matrix into shared two-input terms by Paar's greedy
+method: the pair of signals that most rows hold is made a new term, until no
+pair is shared. Ties
 go to the highest pair, so the table is the same on every run. Signals 0 to 31
-are the state bits and signal 32 + n is term n.
+are the state bits and signal 32 + n is term n. The tables share one term
+count, and the shorter ones end in unused terms of signal 0.
 
 With --check the file is left alone and the exit status is 1 when its table
 differs from the one written here.
@@ -22,7 +24,7 @@ from pathlib import Path
 
 CRC_W = 32
 CRC_POLY = 0xEDB88320
-ADVANCE_BYTES = 4
+ADVANCE_COUNTS = (4, 2, 1)
 LINE_LIMIT = 100
 BEGIN = "  // ---- advance table begin"
 END = "  // ---- advance table end"
@@ -89,13 +91,26 @@ def wrapped(head, items, indent):
     return lines
 
 
-def table_text():
-    rows = matrix_rows(ADVANCE_BYTES)
+def network_lines(count, terms, width):
+    rows = matrix_rows(count)
     pairs, sums = shared_terms(rows)
     expected = [sum(1 << in_bit for in_bit in row) for row in rows]
     if expand(pairs, sums) != expected:
         raise SystemExit("advance_table: the terms do not give the matrix")
-    terms = len(pairs)
+    pairs = pairs + [(0, 0)] * (terms - len(pairs))
+    lines = [f"  localparam network_t ADVANCE_{count} = '{{"]
+    items = [f"{width}'d{signal}" for pair in reversed(pairs) for signal in reversed(pair)]
+    lines += wrapped("      pairs: {", items, "          ")
+    lines[-1] = lines[-1][:-2] + "},"
+    items = [f"{CRC_W + terms}'h{sum(1 << signal for signal in row):x}" for row in reversed(sums)]
+    lines += wrapped("      sums: {", items, "          ")
+    lines[-1] = lines[-1][:-2] + "}"
+    lines.append("  };")
+    return lines
+
+
+def table_text():
+    terms = max(len(shared_terms(matrix_rows(count))[0]) for count in ADVANCE_COUNTS)
     width = (CRC_W + terms - 1).bit_length()
     lines = [
         BEGIN,
@@ -112,15 +127,9 @@ def table_text():
         "  } network_t;",
         "",
         "  // concatenations, highest term and row first",
-        f"  localparam network_t ADVANCE_{ADVANCE_BYTES} = '{{",
     ]
-    items = [f"{width}'d{signal}" for pair in reversed(pairs) for signal in reversed(pair)]
-    lines += wrapped("      pairs: {", items, "          ")
-    lines[-1] = lines[-1][:-2] + "},"
-    items = [f"{CRC_W + terms}'h{sum(1 << signal for signal in row):x}" for row in reversed(sums)]
-    lines += wrapped("      sums: {", items, "          ")
-    lines[-1] = lines[-1][:-2] + "}"
-    lines.append("  };")
+    for count in ADVANCE_COUNTS:
+        lines += network_lines(count, terms, width)
     lines.append("  // verilog_format: on")
     lines.append(END)
     return "\n".join(lines) + "\n"
