@@ -63,6 +63,8 @@ module agr_parse
   localparam logic [SUM_W-1:0] PTP_LENGTH_MIN = SUM_W'(PTP_MIN_LENGTH);
   localparam logic [SUM_W-1:0] UDP_HEADER_BYTES = SUM_W'(8);
   localparam logic [SUM_W-1:0] TRAILER_SPAN = SUM_W'(10);
+  // POINTER_LOW less TRAILER_SPAN, in 4-byte units
+  localparam logic [7:POINTER_LSB] TRAILER_POINTER = 6'd2;
 
   // Words from one before to six after the pointer's word are decoded. The
   // pointer lane is counted one word up, so negative offsets stay positive.
@@ -303,7 +305,8 @@ module agr_parse
   assign seq_field = {pick(window, PTP_SEQ_ID), pick(window, PTP_SEQ_ID + 1)};
 
   // trailer offset = UDP header offset + UDP length - 2
-  assign trailer_off = SUM_W'({pointer_r, POINTER_LOW}) + SUM_W'(udp_length) - TRAILER_SPAN;
+  assign trailer_off = SUM_W'(udp_length) +
+      {(SUM_W - POINTER_LSB)'(pointer_r) - (SUM_W - POINTER_LSB)'(TRAILER_POINTER), 2'b00};
   // both trailer bytes inside the saturating position range
   assign trailer_fits = (trailer_off[SUM_W-1:LOFF_W] == '0) && !(&trailer_off[LOFF_W-1:0]);
 
