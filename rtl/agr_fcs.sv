@@ -7,9 +7,10 @@ module agr_fcs
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  gmii_word_t              i_old,
-    // the terminate lanes 0..3 of R4 only
+    // the terminate lanes of R4 and the inverted lanes 0..3 of R3 only
     /* verilator lint_off UNUSEDSIGNAL */
     input  gmii_word_t              i_next,
+    input  gmii_word_t              i_ahead_n,
     /* verilator lint_on UNUSEDSIGNAL */
     input  gmii_word_t              i_edit,
     // data of the edit word without the late byte-63 decision
@@ -202,6 +203,10 @@ module agr_fcs
   // ==========================================================================
   lanes_t term_old;
   lanes_t term_next;
+  logic [FCS_BYTES-1:0] term_ahead;
+  logic fold_ahead;
+  logic fold_ahead_r;
+  logic fold_early;
   lanes_t term_first;
   logic [1:0] term_lane;
   lane_t head_bytes;
@@ -222,6 +227,9 @@ module agr_fcs
       term_old[lane]  = i_old.ctrl[lane] && i_old.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
       term_next[lane] = i_next.ctrl[lane] && i_next.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
     end
+    for (int lane = 0; lane < FCS_BYTES; lane++) begin
+      term_ahead[lane] = !i_ahead_n.ctrl[lane] && i_ahead_n.data[BYTE_W*lane+:BYTE_W] == ~CH_TERM;
+    end
   end
 
   // The FCS starts in this word when the terminate is in lanes 4..7 here or in lanes 0..3 of
@@ -229,6 +237,13 @@ module agr_fcs
   assign fold_high = open_r && !i_sof && term_old[3:0] == '0 && term_old[7:4] != '0;
   assign fold_low = open_r && !i_sof && term_old == '0 && term_next[3:0] != '0;
   assign fold = fold_high || fold_low;
+
+  // The frame end is decoded a word ahead for the pattern, so that the
+  // decode of this word steers selects only. It may differ from the fold in
+  // a start word, whose sum the next cycle clears.
+  assign fold_ahead = (term_next[3:0] == '0 && term_next[7:4] != '0) ||
+      (term_next == '0 && term_ahead != '0);
+  assign fold_early = open_r && fold_ahead_r;
 
   always_comb begin
     term_lane = '0;
@@ -267,7 +282,7 @@ module agr_fcs
 
   // The late bits of the FCS word join behind the advance of the head, off
   // the path from the frame end decode.
-  assign early_bits = fold ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS};
+  assign early_bits = fold_early ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS};
   assign pattern_low = i_old.data[CRC_W-1:0] ^ (i_fold_data[CRC_W-1:0] & ~LATE_BITS);
   assign pattern_high = i_old.data[DATA_W-1:CRC_W] ^
       (i_fold_data[DATA_W-1:CRC_W] & early_bits[DATA_W-1:CRC_W]);
@@ -367,12 +382,14 @@ module agr_fcs
       tail_error_r <= 1'b0;
       sof_r        <= 1'b0;
       edited_r     <= 1'b0;
+      fold_ahead_r <= 1'b0;
     end else begin
       open_r       <= open_nxt;
       tail_r       <= tail_nxt;
       tail_error_r <= tail_error_nxt;
       sof_r        <= i_sof;
       edited_r     <= edited_nxt;
+      fold_ahead_r <= fold_ahead;
     end
   end
 
@@ -423,7 +440,7 @@ module agr_fcs
   logic early_differs;
   logic differed_r;
 
-  assign early_differs = ((i_edit.data ^ i_fold_data) & early_bits) != '0;
+  assign early_differs = ((i_edit.data ^ i_fold_data) & (fold ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS})) != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sof) differed_r <= 1'b0;
@@ -431,6 +448,7 @@ module agr_fcs
   end
 
   assert property (early_differs |-> !edited);
+  assert property (!i_sof |-> fold_early == fold);
   assert property (differed_r |-> i_edit_mask == '0);
   assert property ((i_fold_lanes & ~i_edit_mask) == '0);
 

@@ -329,6 +329,7 @@ module agr_path
       .i_rst_n      (i_rst_n),
       .i_old        (line[5]),
       .i_next       (line[4]),
+      .i_ahead_n    (~line[3]),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
       .i_fold_data  (fold_data),

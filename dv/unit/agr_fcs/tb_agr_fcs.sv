@@ -18,27 +18,29 @@ module tb_agr_fcs;
   // ==========================================================================
   // Unit
   // ==========================================================================
-  logic             clk;
-  logic             rst_n;
-  gmii_word_t       old_word;
-  gmii_word_t       next_word;
-  gmii_word_t       edit_word;
-  gmii_word_t       out_word;
-  gmii_word_t       last_word;
-  logic       [7:0] edit_mask;
-  logic             sof;
-  logic             force_error;
-  logic       [7:0] direct_mask;
-  gmii_word_t       direct_word;
-  logic       [7:0] late_mask;
-  logic       [7:0] fold_lanes;
-  logic      [63:0] fold_data;
+  logic              clk;
+  logic              rst_n;
+  gmii_word_t        old_word;
+  gmii_word_t        next_word;
+  gmii_word_t        ahead_word;
+  gmii_word_t        edit_word;
+  gmii_word_t        out_word;
+  gmii_word_t        last_word;
+  logic       [ 7:0] edit_mask;
+  logic              sof;
+  logic              force_error;
+  logic       [ 7:0] direct_mask;
+  gmii_word_t        direct_word;
+  logic       [ 7:0] late_mask;
+  logic       [ 7:0] fold_lanes;
+  logic       [63:0] fold_data;
 
   agr_fcs dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_old        (old_word),
       .i_next       (next_word),
+      .i_ahead_n    (~ahead_word),
       .i_edit       (edit_word),
       .i_edit_mask  (edit_mask),
       .i_fold_data  (fold_data),
@@ -131,9 +133,9 @@ module tb_agr_fcs;
   function automatic void push_frame();
     bytes_t        frame_old;
     bytes_t        frame_new;
-    bit            edited      [$];
-    bit            direct_wanted[$];
-    bit            late_wanted  [$];
+    bit            edited        [$];
+    bit            direct_wanted [$];
+    bit            late_wanted   [$];
     bit            direct;
     bit            late;
     int            flag_index;
@@ -360,6 +362,7 @@ module tb_agr_fcs;
     rst_n       = 1'b0;
     old_word    = GMII_IDLE;
     next_word   = GMII_IDLE;
+    ahead_word  = GMII_IDLE;
     edit_word   = GMII_IDLE;
     edit_mask   = '0;
     sof         = 1'b0;
@@ -373,16 +376,17 @@ module tb_agr_fcs;
 
     for (int word = 0; word < words; word++) begin
       @(negedge clk);
-      rst_n     = 1'b1;
-      old_word  = stream_word(word, 1'b0);
-      next_word = stream_word(word + 1, 1'b0);
-      edit_word = stream_word(word, 1'b1);
+      rst_n       = 1'b1;
+      old_word    = stream_word(word, 1'b0);
+      next_word   = stream_word(word + 1, 1'b0);
+      ahead_word  = stream_word(word + 2, 1'b0);
+      edit_word   = stream_word(word, 1'b1);
       direct_word = edit_word;
-      fold_data = edit_word.data;
+      fold_data   = edit_word.data;
       for (int lane = 0; lane < LANES; lane++) begin
-        edit_mask[lane] = stream_edit[8*word+lane];
+        edit_mask[lane]   = stream_edit[8*word+lane];
         direct_mask[lane] = 8 * word + lane < stream_direct.size() && stream_direct[8*word+lane];
-        late_mask[lane] = 8 * word + lane < stream_late.size() && stream_late[8*word+lane];
+        late_mask[lane]   = 8 * word + lane < stream_late.size() && stream_late[8*word+lane];
         // the early copy holds a stale sum on direct lanes
         if (direct_mask[lane]) begin
           edit_word.data[8*lane+:8] = old_word.data[8*lane+:8];
@@ -404,8 +408,8 @@ module tb_agr_fcs;
       // the output frames are read as they leave R6, direct bytes included
       for (int lane = 0; lane < LANES; lane++) begin
         out_ctrl.push_back(out_word.ctrl[lane]);
-        out_bytes.push_back(direct_mask[lane] ? direct_word.data[8*lane+:8] :
-                            out_word.data[8*lane+:8]);
+        out_bytes.push_back(
+            direct_mask[lane] ? direct_word.data[8*lane+:8] : out_word.data[8*lane+:8]);
       end
       if (out_word !== expected) begin
         if (errors < MAX_REPORTS) begin
