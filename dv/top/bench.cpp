@@ -682,6 +682,9 @@ void Bench::apb_complete(uint32_t rdata, bool err) {
       apb_done_ = false;
       apb_state_ = Apb::REQUEST;
     } else if (!apb_run_.empty()) {
+      apb_write_ = false;
+      apb_wdata_ = 0;
+      apb_strb_ = 0;
       apb_addr_ = apb_run_.front();
       apb_run_.pop_front();
       apb_done_ = false;
@@ -716,6 +719,18 @@ std::vector<ApbRead> Bench::write_run(const std::vector<std::pair<uint32_t, uint
   std::vector<ApbRead> results;
   if (writes.empty()) return results;
   apb_write_run_.assign(writes.begin() + 1, writes.end());
+  apb_run_out_ = &results;
+  write(writes.front().first, writes.front().second);
+  apb_run_out_ = nullptr;
+  return results;
+}
+
+std::vector<ApbRead> Bench::write_read_run(const std::vector<std::pair<uint32_t, uint32_t>>& writes,
+                                           const std::vector<uint32_t>& addresses) {
+  std::vector<ApbRead> results;
+  if (writes.empty()) return read_run(addresses);
+  apb_write_run_.assign(writes.begin() + 1, writes.end());
+  apb_run_.assign(addresses.begin(), addresses.end());
   apb_run_out_ = &results;
   write(writes.front().first, writes.front().second);
   apb_run_out_ = nullptr;
@@ -817,15 +832,18 @@ bool Bench::commit(int port, const Settings& tx, const Settings& rx, bool expect
 }
 
 bool Bench::commit_go(int port, const Settings& tx, const Settings& rx, bool expect_rx) {
+  expect_write(REG_SET_COMMIT, 1, true, "commit port " + std::to_string(port));
+  // the egress set is written at the edge that completes the GO access
+  settings_change(false, port, now_ps_, true, tx);
+  return commit_wait(port, tx, rx, expect_rx, now_ps_);
+}
+
+bool Bench::commit_wait(int port, const Settings& tx, const Settings& rx, bool expect_rx, uint64_t go_ps) {
   const std::string what = "commit port " + std::to_string(port);
   Settings rx_full = rx;
   rx_full.asym = tx.asym;
-
-  expect_write(REG_SET_COMMIT, 1, true, what);
-  const uint64_t started = now_ps_;
-  // the egress set is written at the edge that completes the GO access
-  settings_change(false, port, now_ps_, true, tx);
-  settings_change(true, port, now_ps_, true, rx_full);
+  const uint64_t started = go_ps;
+  settings_change(true, port, go_ps, true, rx_full);
 
   uint32_t status = 1;
   for (int poll = 0; poll < 400 && (status & 1); ++poll) status = read(REG_SET_COMMIT);

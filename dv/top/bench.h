@@ -293,6 +293,8 @@ class Bench {
   bool commit(int port, const Settings& tx, const Settings& rx, bool expect_rx = true);
   void write_shadow(int port, const Settings& tx, const Settings& rx);
   bool commit_go(int port, const Settings& tx, const Settings& rx, bool expect_rx);
+  // the ingress side of a commit whose GO a test wrote itself, its access ending at go_ps
+  bool commit_wait(int port, const Settings& tx, const Settings& rx, bool expect_rx, uint64_t go_ps);
   // settings history from the given time in ps, for a test that drives a commit of its own
   void settings_change(bool ingress, int port, uint64_t time, bool valid, const Settings& settings);
   bool rx_in_reset(int port) const { return !rx_rst_high_[port]; }
@@ -302,6 +304,8 @@ class Bench {
   void read_counters();                  // reads every counter, checked after the run
   std::vector<ApbRead> read_run(const std::vector<uint32_t>& addresses);  // no idle cycle between reads
   std::vector<ApbRead> write_run(const std::vector<std::pair<uint32_t, uint32_t>>& writes);  // nor between writes
+  std::vector<ApbRead> write_read_run(const std::vector<std::pair<uint32_t, uint32_t>>& writes,
+                                      const std::vector<uint32_t>& addresses);  // writes, then reads
   void mark_fuzzy(uint64_t from, uint64_t to);
 
   // follower time
