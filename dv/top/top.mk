@@ -65,6 +65,16 @@ TOP_STORAGE_TESTS := storage_reset_values storage_write_data storage_queue_reads
 
 TOP_TESTS += $(TOP_STORAGE_TESTS)
 
+# requests that meet on one register, hold or cycle (tests_meet.cpp), and those of them that also run
+# on the one-port and eight-port builds
+TOP_MEET_TESTS := meet_shadow_commit meet_reset_first_access meet_write_pairs meet_capture_read \
+                  meet_queue_next meet_rx_reset_mailbox meet_step_insert meet_sample_commit
+TOP_MEET_PARAM := meet_shadow_commit meet_queue_next meet_rx_reset_mailbox meet_sample_commit
+
+TOP_TESTS       += $(TOP_MEET_TESTS)
+TOP_PARAM_TESTS += $(addprefix ports1.,$(TOP_MEET_PARAM)) $(addprefix ports8.,$(TOP_MEET_PARAM))
+TOP_TESTS       += $(addprefix ports1.,$(TOP_MEET_PARAM)) $(addprefix ports8.,$(TOP_MEET_PARAM))
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
