@@ -585,8 +585,10 @@ void test_meet_reset_first_access(Bench& b) {
   }
   if (completion.size() != 1) b.fail("the first access after a core reset did not always complete in the same cycle");
 
-  // GO around the end of a receive reset
+  // GO around the end of a receive reset, with receive clocks that drift against the core clock
   const auto frames = load_frames("l2_events");
+  const double ppm[] = {35, -70, 80, -20, 55, -45, 15, -95};
+  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port % 8]);
   int trial = 0;
   for (int port = 0; port < NUM_PORTS; ++port) {
     int first_valid = 100;
