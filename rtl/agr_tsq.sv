@@ -165,10 +165,11 @@ module agr_tsq
     end
   end
 
-  // Held values are read only while pending. The path keeps its time word
-  // and epoch until the next frame's sample, at least two cycles after the
-  // valid, so they go to latches. The tag can follow the next frame in the
-  // cycle after the valid, so it stays in a register bank.
+  // Held values are read only while pending. The path changes its time word
+  // and epoch no earlier than two cycles after the valid, at the edge that
+  // ends the next frame's sample cycle, so they go to latches. The tag can
+  // follow the next frame in the cycle after the valid, when a start comes
+  // in the word after the terminate, so it stays in a register bank.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_hold
     assign tx_stamp_in[port] = '{
             time_word: '{sec: i_tx_tod[port].sec[1:0], nsec: i_tx_tod[port].nsec},
