@@ -296,21 +296,18 @@ module agr_event
   // ==========================================================================
   // 1PPS
   // ==========================================================================
-  // A second reached across a load or step edge gives no pulse.
+  // A second reached across a load or step edge gives no pulse. The count
+  // starts at the width and o_pps stays high while it is above one, so the
+  // width is loaded as written.
   logic pps_start;
   logic pps_active;
+  logic pps_more;
 
   assign pps_start = pps_level_r & ~pps_level_prev_r & ~jump_r;
   assign pps_active = pps_count_r != '0;
-  assign pps_nxt = pps_start ? (pps_width_r != '0) : pps_active;
-
-  always_comb begin
-    if (pps_start) begin
-      pps_count_nxt = (pps_width_r != '0) ? pps_width_r - 1'b1 : '0;
-    end else begin
-      pps_count_nxt = pps_count_r - 1'b1;
-    end
-  end
+  assign pps_more = pps_count_r[PPS_WIDTH_W-1:1] != '0;
+  assign pps_nxt = pps_start ? (pps_width_r != '0) : pps_more;
+  assign pps_count_nxt = pps_start ? pps_width_r : pps_count_r - 1'b1;
 
   agr_bank #(
       .WIDTH(PPS_WIDTH_W),
