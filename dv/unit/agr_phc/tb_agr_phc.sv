@@ -1147,6 +1147,39 @@ module tb_agr_phc;
     idle(3);
   endtask
 
+  // Settings in latch banks: a write in the first cycle after reset, writes
+  // two cycles apart, each read in the first access after its write, and
+  // the slew and the increment started from them at once.
+  task automatic test_latch_settings();
+    apply_reset(5);
+    write_ok(A_SLEW_RATE, 32'h0001_0000);
+    read_reg(A_SLEW_RATE);
+    write_ok(A_SLEW_TOTAL, 32'hFFFF_FFF0);
+    write_ok(A_CMD, C_SLEW);
+    write_ok(A_SLEW_RATE, 32'h7FFF_FFFF);
+    read_reg(A_SLEW_RATE);
+    write_ok(A_SLEW_TOTAL, 32'h0000_0003);
+    read_reg(A_SLEW_TOTAL);
+    write_ok(A_INCR_FRAC, 32'h1234_5678);
+    write_ok(A_INCR_NS, 32'h1);
+    read_reg(A_INCR_FRAC);
+    write_ok(A_CMD, C_SLEW);
+    write_ok(A_SLEW_RATE, 32'h0000_0100);
+    idle(20);
+    write_ok(A_SLEW_RATE, 32'h7FFF_FFFF);
+    idle(20);
+    read_all();
+    event_write(A_PPS_WIDTH, 32'h0000_00FF);
+    event_write(A_STROBE_PERIOD, 32'd1000);
+    event_read_check(A_PPS_WIDTH, 32'h0000_00FF);
+    event_read_check(A_STROBE_PERIOD, 32'd1000);
+    apply_reset(5);
+    event_read_check(A_PPS_WIDTH, 32'h0);
+    event_read_check(A_STROBE_PERIOD, 32'h0);
+    read_all();
+    idle(3);
+  endtask
+
   // ==========================================================================
   // Acquisition snapshot
   // ==========================================================================
@@ -1620,6 +1653,8 @@ module tb_agr_phc;
     test_residence_carries();
     phase = "reset_in_traffic";
     test_reset_in_traffic();
+    phase = "latch_settings";
+    test_latch_settings();
     phase = "snapshot";
     test_snapshot();
     phase = "random";
