@@ -336,7 +336,9 @@ module agr_regs
   end
 
   assign o_pready = i_rst_n;
-  assign o_prdata = read_access ? read_data : '0;
+  // Read data is valid only in the access phase of a read, so it is not
+  // gated by the access. Unmapped offsets read as zero through the mux.
+  assign o_prdata = read_data;
   assign o_pslverr = access & (~mapped | refused | (sel_phc & i_phc_err) |
                                (sel_tsq & i_tsq_err) | (sel_event & i_event_err));
 
