@@ -615,8 +615,8 @@ module agr_regs
   end
 
   // Egress sets
-  // A set takes the shadow in the cycle after the GO write, which only an
-  // APB write changes. Writes are two cycles apart, so the shadow is held
+  // A set takes the shadow in the cycle after the GO write. Only an APB write
+  // changes the shadow, and writes are two cycles apart, so it is held
   // through that cycle. Only the actions are cleared by the core reset:
   // latency and asymmetry are read only under an action that a commit loaded
   // with them, so they keep no reset.
