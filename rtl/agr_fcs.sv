@@ -7,6 +7,8 @@ module agr_fcs
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  gmii_word_t              i_old,
+    // terminate lanes of i_old, from the frame tracker
+    input  logic       [ LANES-1:0] i_term_old,
     // the terminate lanes of R4 and the inverted lanes 0..3 of R3 only
     /* verilator lint_off UNUSEDSIGNAL */
     input  gmii_word_t              i_next,
@@ -222,9 +224,10 @@ module agr_fcs
   logic tail_error_nxt;
   logic sof_r;
 
+  assign term_old = i_term_old;
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      term_old[lane]  = i_old.ctrl[lane] && i_old.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
       term_next[lane] = i_next.ctrl[lane] && i_next.data[BYTE_W*lane+:BYTE_W] == CH_TERM;
     end
     for (int lane = 0; lane < FCS_BYTES; lane++) begin

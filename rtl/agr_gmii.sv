@@ -14,7 +14,8 @@ module agr_gmii
     output widx_t                  o_widx,
     output logic                   o_term,
     output logic       [      2:0] o_term_lane,
-    output logic       [LANES-1:0] o_ctrl_lanes
+    output logic       [LANES-1:0] o_ctrl_lanes,
+    output logic       [LANES-1:0] o_term_lanes
 );
 
   localparam logic [LANES-1:0] ALL_LANES = '1;
@@ -45,6 +46,8 @@ module agr_gmii
       term_lanes[lane] = i_word.ctrl[lane] && (i_word.data[8*lane+:8] == CH_TERM);
     end
   end
+
+  assign o_term_lanes = term_lanes;
 
   // A start in lane 4 beside one in lane 0 wins, because it is the later one
   // on the wire and would cut a frame opened in lane 0.

@@ -105,12 +105,14 @@ module agr_path
   // the frame length is read from the control lanes
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [2:0] in_term_lane;
+  logic  [7:0] in_term_lanes;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic        out_sof;
   logic        out_data;
   widx_t       out_widx;
   logic        out_term;
+  logic  [7:0] out_term_lanes;
 
   agr_gmii u_in_gmii (
       .i_clk       (i_clk),
@@ -123,7 +125,8 @@ module agr_path
       .o_widx      (in_widx),
       .o_term      (in_term),
       .o_term_lane (in_term_lane),
-      .o_ctrl_lanes(in_ctrl_lanes)
+      .o_ctrl_lanes(in_ctrl_lanes),
+      .o_term_lanes(in_term_lanes)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -144,7 +147,8 @@ module agr_path
       .o_widx      (out_widx),
       .o_term      (out_term),
       .o_term_lane (out_term_lane),
-      .o_ctrl_lanes(out_ctrl_lanes)
+      .o_ctrl_lanes(out_ctrl_lanes),
+      .o_term_lanes(out_term_lanes)
   );
 
   // ==========================================================================
@@ -328,6 +332,7 @@ module agr_path
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_old        (line[5]),
+      .i_term_old   (out_term_lanes),
       .i_next       (line[4]),
       .i_ahead_n    (~line[3]),
       .i_edit       (edit_word),

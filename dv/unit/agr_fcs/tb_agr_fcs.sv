@@ -23,6 +23,7 @@ module tb_agr_fcs;
   gmii_word_t        old_word;
   gmii_word_t        next_word;
   gmii_word_t        ahead_word;
+  logic       [ 7:0] term_lanes;
   gmii_word_t        edit_word;
   gmii_word_t        out_word;
   gmii_word_t        last_word;
@@ -39,6 +40,7 @@ module tb_agr_fcs;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_old        (old_word),
+      .i_term_old   (term_lanes),
       .i_next       (next_word),
       .i_ahead_n    (~ahead_word),
       .i_edit       (edit_word),
@@ -50,6 +52,13 @@ module tb_agr_fcs;
       .i_force_error(force_error),
       .o_word       (out_word)
   );
+
+  // terminate lanes of the old word, as the frame tracker gives them
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      term_lanes[lane] = old_word.ctrl[lane] && old_word.data[8*lane+:8] == CH_TERM;
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
