@@ -7,10 +7,11 @@
 The advance over four, two or one zero bytes is a 32 by 32 matrix over GF(2).
 Each table factors its matrix into shared two-input terms by Paar's greedy
 method: the pair of signals that most rows hold is made a new term, until no
-pair is shared. Ties
-go to the highest pair, so the table is the same on every run. Signals 0 to 31
-are the state bits and signal 32 + n is term n. The tables share one term
-count, and the shorter ones end in unused terms of signal 0.
+pair is shared. A tie is broken by a generator seeded per table, so the table
+is the same on every run, and the seed is the one of fewest gates that
+--search finds among its first SEEDS. Signals 0 to 31 are the state bits and
+signal 32 + n is term n. The tables share one term count, and the shorter ones
+end in unused terms of signal 0.
 
 With --check the file is left alone and the exit status is 1 when its table
 differs from the one written here.
@@ -18,6 +19,7 @@ differs from the one written here.
 
 import argparse
 import itertools
+import random
 import sys
 from collections import Counter
 from pathlib import Path
@@ -25,6 +27,8 @@ from pathlib import Path
 CRC_W = 32
 CRC_POLY = 0xEDB88320
 ADVANCE_COUNTS = (4, 2, 1)
+# tie-break seed of each advance, the one of fewest gates found by --search
+TIE_SEEDS = {4: 138, 2: 525, 1: 23}
 LINE_LIMIT = 100
 BEGIN = "  // ---- advance table begin"
 END = "  // ---- advance table end"
@@ -42,7 +46,8 @@ def matrix_rows(count):
             for out_bit in range(CRC_W)]
 
 
-def shared_terms(rows):
+def shared_terms(rows, seed):
+    draw = random.Random(seed)
     rows = [set(row) for row in rows]
     pairs = []
     while True:
@@ -54,7 +59,7 @@ def shared_terms(rows):
         most = max(counts.values())
         if most < 2:
             break
-        pair = max(pair for pair, count in counts.items() if count == most)
+        pair = draw.choice(sorted(pair for pair, count in counts.items() if count == most))
         signal = CRC_W + len(pairs)
         pairs.append(pair)
         for row in rows:
@@ -93,7 +98,7 @@ def wrapped(head, items, indent):
 
 def network_lines(count, terms, width):
     rows = matrix_rows(count)
-    pairs, sums = shared_terms(rows)
+    pairs, sums = shared_terms(rows, TIE_SEEDS[count])
     expected = [sum(1 << in_bit for in_bit in row) for row in rows]
     if expand(pairs, sums) != expected:
         raise SystemExit("advance_table: the terms do not give the matrix")
@@ -110,7 +115,8 @@ def network_lines(count, terms, width):
 
 
 def table_text():
-    terms = max(len(shared_terms(matrix_rows(count))[0]) for count in ADVANCE_COUNTS)
+    terms = max(len(shared_terms(matrix_rows(count), TIE_SEEDS[count])[0])
+                for count in ADVANCE_COUNTS)
     width = (CRC_W + terms - 1).bit_length()
     lines = [
         BEGIN,
@@ -135,11 +141,27 @@ def table_text():
     return "\n".join(lines) + "\n"
 
 
+def gates(pairs, sums):
+    return len(pairs) + sum(len(row) - 1 for row in sums)
+
+
+def search(seeds):
+    for count in ADVANCE_COUNTS:
+        rows = matrix_rows(count)
+        best = min(range(seeds), key=lambda seed: (gates(*shared_terms(rows, seed)), seed))
+        print(f"advance {count}: seed {best}, {gates(*shared_terms(rows, best))} gates")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", type=Path, default=Path("rtl/agr_fcs.sv"))
     parser.add_argument("--check", action="store_true")
+    parser.add_argument("--search", type=int, default=0, metavar="SEEDS")
     args = parser.parse_args()
+
+    if args.search:
+        search(args.search)
+        return 0
 
     text = args.rtl.read_text()
     start = text.find(BEGIN)
