@@ -282,21 +282,14 @@ module agr_fcs
   localparam logic [CRC_W-1:0] LATE_BITS = {16'h0000, 16'(1 << TWO_STEP_BIT)};
 
   logic [DATA_W-1:0] early_bits;
-  crc_t              pattern_low;
-  crc_t              pattern_high;
-  crc_t              late_fold;
+  logic [DATA_W-1:0] pattern;
   crc_t              late_low;
   crc_t              late_high;
 
-  // The late bits of the FCS word join behind the advance of the head, off
-  // the path from the frame end decode.
   assign early_bits = fold_early ? '1 : {{CRC_W{1'b0}}, ~LATE_BITS};
-  assign pattern_low = i_old.data[CRC_W-1:0] ^ (i_fold_data[CRC_W-1:0] & ~LATE_BITS);
-  assign pattern_high = i_old.data[DATA_W-1:CRC_W] ^
-      (i_fold_data[DATA_W-1:CRC_W] & early_bits[DATA_W-1:CRC_W]);
-  assign late_fold = i_fold_data[CRC_W-1:0] & early_bits[CRC_W-1:0] & LATE_BITS;
-  assign late_low = i_last.data[CRC_W-1:0] & LATE_BITS;
-  assign late_high = i_last.data[DATA_W-1:CRC_W];
+  assign pattern    = i_old.data ^ (i_fold_data & early_bits);
+  assign late_low   = i_last.data[CRC_W-1:0] & LATE_BITS;
+  assign late_high  = i_last.data[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // Accumulator
@@ -308,14 +301,12 @@ module agr_fcs
   crc_t crc_r;
   crc_t crc_nxt;
   crc_t state;
-  crc_t head_early;
   crc_t head;
   crc_t body;
 
-  assign state      = sof_r ? '0 : crc_r ^ advance(ADVANCE_4, late_low) ^ late_high;
-  assign head_early = advance(ADVANCE_4, state) ^ pattern_low;
-  assign head       = head_early ^ late_fold;
-  assign body       = advance(ADVANCE_4, head_early) ^ advance(ADVANCE_4, late_fold) ^ pattern_high;
+  assign state = sof_r ? '0 : crc_r ^ advance(ADVANCE_4, late_low) ^ late_high;
+  assign head  = advance(ADVANCE_4, state) ^ pattern[CRC_W-1:0];
+  assign body  = advance(ADVANCE_4, head) ^ pattern[DATA_W-1:CRC_W];
 
   // ==========================================================================
   // FCS fold
