@@ -89,16 +89,16 @@ module agr_place
   // ==========================================================================
   // Leaving frame
   // ==========================================================================
-  frame_desc_t       lead_desc;
-  logic              lead_long;
-  logic              desc_csum_lead;
-  logic              corr_en;
-  logic              insert_en;
-  logic              edit_en;
-  logic              class_udp;
-  logic              class_ipv6;
-  logic              csum_lead;
-  logic        [2:0] csum_lane;
+  frame_desc_t lead_desc;
+  logic        lead_long;
+  logic        desc_csum_lead;
+  logic        corr_en;
+  logic        insert_en;
+  logic        edit_en;
+  logic        class_udp;
+  logic        class_ipv6;
+  logic        csum_lead;
+  logic  [2:0] csum_lane;
 
   assign lead_desc      = i_desc;
   assign lead_long      = i_long;
@@ -182,26 +182,25 @@ module agr_place
   // The distance from the next word to the checksum word serves all three
   // checksum positions. The second checksum byte is a word later when the
   // first sits in lane 7.
-  widx_t            csum_word;
-  logic  [     2:0] csum_off_lane;
-  logic  [WIDX_W:0] csum_ahead;
+  widx_t           csum_word;
+  logic      [2:0] csum_off_lane;
+  logic [WIDX_W:0] csum_ahead;
 
   assign csum_word     = lead_desc.csum_off[LOFF_W-1:3];
   assign csum_off_lane = lead_desc.csum_off[2:0];
   assign csum_ahead    = {1'b0, csum_word} + {1'b1, ~i_out_widx};
 
   always_ff @(posedge i_clk) begin
-    upper_r <= hdr_upper;
-    at_check_r <= step && (rel_word == check_word - 1'b1);
-    at_corr_r <= step && (rel_word == corr_word - 1'b1);
-    at_corr_next_r <= step && (rel_word == corr_word);
-    at_corr_ahead_r <= step && (rel_word == field_word(1'b0, PTP_CORR) - widx_t'(2));
-    at_origin_r <= step && (rel_word == origin_word - 1'b1);
+    upper_r          <= hdr_upper;
+    at_check_r       <= step && (rel_word == check_word - 1'b1);
+    at_corr_r        <= step && (rel_word == corr_word - 1'b1);
+    at_corr_next_r   <= step && (rel_word == corr_word);
+    at_corr_ahead_r  <= step && (rel_word == field_word(1'b0, PTP_CORR) - widx_t'(2));
+    at_origin_r      <= step && (rel_word == origin_word - 1'b1);
     at_origin_next_r <= step && (rel_word == origin_word);
-    at_udp_add_r <= step && (rel_word == field_word(
-        hdr_upper, CORR_LAST
-    ) - widx_t'(LINE_STAGES + 1));
-    at_csum_r <= step && (csum_ahead[WIDX_W-1:0] == '0);
+    at_udp_add_r     <= step &&
+        (rel_word == field_word(hdr_upper, CORR_LAST) - widx_t'(LINE_STAGES + 1));
+    at_csum_r        <= step && (csum_ahead[WIDX_W-1:0] == '0);
     at_csum_second_r <= step && (csum_ahead[WIDX_W-1:0] == ((csum_off_lane == '1) ? '1 : '0));
     if (i_out_sof) begin
       below_csum_r <= 1'b1;
@@ -281,20 +280,14 @@ module agr_place
   assign window_next = {i_line[1].ctrl, word_r2.ctrl, i_line[3].ctrl, word_r4.ctrl};
 
   always_ff @(posedge i_clk) begin
-    head_ok_r <= (window_next & head_span(desc_csum_lead, field_lane(hdr_upper, PTP_FLAGS))) == '0;
-    corr_ok_r <= (window_next & span_mask(
-        qpos_t'(field_lane(
-            hdr_upper, PTP_CORR
-        )),
-        qpos_t'(field_lane(
-            hdr_upper, PTP_CORR)) + CORR_SPAN
+    head_ok_r    <= (window_next & head_span(desc_csum_lead, field_lane(hdr_upper, PTP_FLAGS))) == '0;
+    corr_ok_r    <= (window_next & span_mask(
+        qpos_t'(field_lane(hdr_upper, PTP_CORR)),
+        qpos_t'(field_lane(hdr_upper, PTP_CORR)) + CORR_SPAN
     )) == '0;
-    origin_ok_r <= (window_next & span_mask(
-        qpos_t'(field_lane(
-            hdr_upper, PTP_ORIGIN
-        )),
-        qpos_t'(field_lane(
-            hdr_upper, PTP_ORIGIN)) + ORIGIN_SPAN
+    origin_ok_r  <= (window_next & span_mask(
+        qpos_t'(field_lane(hdr_upper, PTP_ORIGIN)),
+        qpos_t'(field_lane(hdr_upper, PTP_ORIGIN)) + ORIGIN_SPAN
     )) == '0;
     trailer_ok_r <= (window_next & span_mask(
         qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
@@ -312,8 +305,8 @@ module agr_place
   // known from the word entering in this cycle, so the assumption is
   // resolved last, on the stop state, the passes and the edit masks, to keep
   // the input word off the long checks.
-  assign head_ok = head_ok_r;
-  assign corr_ok = corr_ok_r;
+  assign head_ok   = head_ok_r;
+  assign corr_ok   = corr_ok_r;
   assign origin_ok = origin_ok_r;
 
   assign head_fail = !stop_r && head_en && at_check && !head_pass_r && !head_ok;
@@ -384,41 +377,41 @@ module agr_place
   localparam int FLAGS_LANE_LOW = (PTP_LANE_LOW + PTP_FLAGS) % LANES;
   localparam int FLAGS_LANE_HIGH = (PTP_LANE_HIGH + PTP_FLAGS) % LANES;
 
-  logic   [  DATA_W-1:0]      corr_source;
-  logic   [  DATA_W-1:0]      direct_source;
-  lanes_t                     direct_mask;
-  lanes_t                     new_lanes;
-  logic   [ORIGIN_W-1:0]      origin_value;
-  logic                       place_corr;
-  logic                       place_corr_next;
-  logic                       place_flags;
-  logic                       place_origin;
-  logic                       place_origin_next;
-  logic                       place_csum;
-  logic                       csum_first_here;
-  logic                       csum_second_here;
-  logic   [         1:0][1:0] corr_pick;
-  logic   [         1:0][1:0] origin_pick;
-  logic   [         1:0]      flags_pick;
-  lanes_t                     corr_mask;
-  lanes_t                     origin_mask;
-  lanes_t                     flags_mask;
-  lanes_t                     taken;
-  lanes_t                     csum_mask;
-  lanes_t                     keep;
-  lanes_t                     keep_flags;
-  lanes_t                     hold;
-  lanes_t                     hold_flags;
-  logic   [  DATA_W-1:0]      keep_bits;
-  logic   [  DATA_W-1:0]      hold_bits;
-  logic   [  DATA_W-1:0]      new_bits;
-  logic   [  BYTE_W-1:0]      csum_even;
-  logic   [  BYTE_W-1:0]      csum_odd;
-  (* keep *)logic   [  DATA_W-1:0]      near_bytes;
-  (* keep *)logic   [  DATA_W-1:0]      origin_bytes;
-  lanes_t                     field_mask;
-  lanes_t                     edit_lanes;
-  lanes_t                     direct_lanes;
+  logic   [  DATA_W-1:0] corr_source;
+  logic   [  DATA_W-1:0] direct_source;
+  lanes_t                direct_mask;
+  lanes_t                new_lanes;
+  logic   [ORIGIN_W-1:0] origin_value;
+  logic                  place_corr;
+  logic                  place_corr_next;
+  logic                  place_flags;
+  logic                  place_origin;
+  logic                  place_origin_next;
+  logic                  place_csum;
+  logic                  csum_first_here;
+  logic                  csum_second_here;
+  logic   [1:0][1:0]     corr_pick;
+  logic   [1:0][1:0]     origin_pick;
+  logic   [1:0]          flags_pick;
+  lanes_t                corr_mask;
+  lanes_t                origin_mask;
+  lanes_t                flags_mask;
+  lanes_t                taken;
+  lanes_t                csum_mask;
+  lanes_t                keep;
+  lanes_t                keep_flags;
+  lanes_t                hold;
+  lanes_t                hold_flags;
+  logic   [  DATA_W-1:0] keep_bits;
+  logic   [  DATA_W-1:0] hold_bits;
+  logic   [  DATA_W-1:0] new_bits;
+  logic   [  BYTE_W-1:0] csum_even;
+  logic   [  BYTE_W-1:0] csum_odd;
+  (* keep *)logic [DATA_W-1:0] near_bytes;
+  (* keep *)logic [DATA_W-1:0] origin_bytes;
+  lanes_t                field_mask;
+  lanes_t                edit_lanes;
+  lanes_t                direct_lanes;
 
   assign corr_source = swap_bytes(i_corr_held);
   assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
@@ -456,7 +449,7 @@ module agr_place
           int corr_index;
           int origin_index;
 
-          corr_index   = LANES * word + lane - (upper != 0 ? CORR_LANE_HIGH : CORR_LANE_LOW);
+          corr_index = LANES * word + lane - (upper != 0 ? CORR_LANE_HIGH : CORR_LANE_LOW);
           origin_index = LANES * word + lane - (upper != 0 ? ORIGIN_LANE_HIGH : ORIGIN_LANE_LOW);
           if (corr_index >= 0 && corr_index < PTP_CORR_BYTES) begin
             corr_mask[lane] = corr_mask[lane] | corr_pick[word][upper];
@@ -494,8 +487,8 @@ module agr_place
     csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
   end
 
-  assign csum_even  = csum_lane[0] ? i_csum_value[7:0] : i_csum_value[15:8];
-  assign csum_odd   = csum_lane[0] ? i_csum_value[15:8] : i_csum_value[7:0];
+  assign csum_even = csum_lane[0] ? i_csum_value[7:0] : i_csum_value[15:8];
+  assign csum_odd  = csum_lane[0] ? i_csum_value[15:8] : i_csum_value[7:0];
 
   // The flagField lane keeps its old byte but twoStepFlag. The edit word
   // holds the old byte wherever the new one is not placed.
@@ -538,14 +531,14 @@ module agr_place
   assign field_mask = taken | csum_mask;
 
   // the direct lanes keep their old bytes here and reach R6 behind the FCS unit
-  assign edit_lanes = field_mask & ~direct_lanes;
+  assign edit_lanes  = field_mask & ~direct_lanes;
   assign o_edit_mask = i_long_lanes & field_mask;
-  assign new_lanes = i_long_lanes & edit_lanes;
+  assign new_lanes   = i_long_lanes & edit_lanes;
 
   // Early copy for the FCS word, from the registered part of the byte-63
   // decision only. It differs from the edit word only before byte 63 has
   // entered, and no FCS word is in R5 then.
-  assign o_fold_data = near_bytes | origin_bytes | (word_r5.data & keep_bits);
+  assign o_fold_data  = near_bytes | origin_bytes | (word_r5.data & keep_bits);
   assign o_fold_lanes = i_long_base ? edit_lanes : '0;
 
   always_comb begin
