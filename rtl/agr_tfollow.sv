@@ -149,6 +149,7 @@ module agr_tfollow
   corr_t time_r;
   logic signed [INTEG_W-1:0] integ_r, integ_nxt;
   logic signed [ERR_W-1:ERR_LSB] err_r, err_nxt;
+  logic [ERR_W-1:ERR_LSB] err_n_r;
   logic slip_r, slip_nxt;
   logic signed [FILTER_W-1:0] filter_r, filter_nxt;
   logic [FILTER_W-1:0] filter_n_r;
@@ -157,7 +158,9 @@ module agr_tfollow
 
   assign ctrl_rst_n = i_rst_n & i_core_rst_n;
 
-  // The filter is kept inverted, as its subtract reads it.
+  // The error and the filter are kept inverted, as their subtracts and
+  // shifts read them.
+  assign err_r    = ~err_n_r;
   assign filter_r = ~filter_n_r;
 
   // the loop runs from the phase set on
@@ -452,21 +455,21 @@ module agr_tfollow
 
   always_ff @(posedge i_clk) begin
     if (!ctrl_rst_n) begin
-      state_r  <= ST_WAIT;
-      integ_r  <= '0;
-      err_r    <= '0;
-      slip_r   <= 1'b0;
+      state_r    <= ST_WAIT;
+      integ_r    <= '0;
+      err_n_r    <= '1;
+      slip_r     <= 1'b0;
       filter_n_r <= '1;
-      count_r  <= '0;
-      locked_r <= 1'b0;
+      count_r    <= '0;
+      locked_r   <= 1'b0;
     end else begin
-      state_r  <= state_nxt;
-      integ_r  <= integ_nxt;
-      err_r    <= err_nxt;
-      slip_r   <= slip_nxt;
+      state_r    <= state_nxt;
+      integ_r    <= integ_nxt;
+      err_n_r    <= ~err_nxt;
+      slip_r     <= slip_nxt;
       filter_n_r <= ~filter_nxt;
-      count_r  <= count_nxt;
-      locked_r <= locked_nxt;
+      count_r    <= count_nxt;
+      locked_r   <= locked_nxt;
     end
   end
 
