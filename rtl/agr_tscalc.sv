@@ -76,14 +76,18 @@ module agr_tscalc
     // F - L - H at the sample into the low half, as F + ~L + ~H + 2 through
     // one carry-save stage. Both carries out (no borrow) are kept, and the
     // high half takes them less two a cycle later.
-    half_t               latency_inverted;
-    half_t               hint_inverted;
-    half_t               partial_sum;
-    half_t               partial_carry;
-    half_t               carry_word;
-    logic  [HALF_OP_W:0] low_sum;
-    logic  [        1:0] carries_r;
-    half_t               borrow;
+    half_t                      latency_inverted;
+    half_t                      hint_inverted;
+    half_t                      partial_sum;
+    half_t                      partial_carry;
+    half_t                      carry_word;
+    logic         [HALF_OP_W:0] low_sum;
+    logic         [        1:0] carries_r;
+    half_t                      borrow;
+
+    (* keep *)quarter_sum_t               sum_lower;
+    (* keep *)quarter_sum_t               sum_upper;
+    (* keep *)quarter_sum_t               sum_upper_carried;
 
     assign latency_inverted = ~HALF_OP_W'(i_latency);
     assign hint_inverted = ~i_hint;
@@ -94,7 +98,16 @@ module agr_tscalc
     // one of the two ones enters below the shifted carries, the other as the
     // carry in
     assign carry_word = {partial_carry[HALF_OP_W-2:0], 1'b1};
-    assign low_sum = (HALF_OP_W + 1)'(partial_sum) + (HALF_OP_W + 1)'(carry_word) + 1'b1;
+
+    assign sum_lower = quarter_sum_t'(partial_sum[QUARTER_W-1:0]) +
+        quarter_sum_t'(carry_word[QUARTER_W-1:0]) + 1'b1;
+    assign sum_upper = quarter_sum_t'(partial_sum[HALF_OP_W-1:QUARTER_W]) +
+        quarter_sum_t'(carry_word[HALF_OP_W-1:QUARTER_W]);
+    assign sum_upper_carried = quarter_sum_t'(partial_sum[HALF_OP_W-1:QUARTER_W]) +
+        quarter_sum_t'(carry_word[HALF_OP_W-1:QUARTER_W]) + 1'b1;
+    assign low_sum = {
+      sum_lower[QUARTER_W] ? sum_upper_carried : sum_upper, sum_lower[QUARTER_W-1:0]
+    };
 
     // sample values
     agr_bank #(
@@ -110,9 +123,21 @@ module agr_tscalc
     // 0 - 2, 1 - 2 or 2 - 2
     assign borrow = {{(HALF_OP_W - 1) {~&carries_r}}, ^carries_r};
 
-    half_t high_next;
+    // The borrow splits at the quarter: the upper quarter is either kept or
+    // taken less one, and that decrement runs beside the lower add.
+    (* keep *)quarter_sum_t                 high_lower;
+    (* keep *)logic         [QUARTER_W-1:0] high_upper_less;
+    logic                         high_upper_borrow;
+    half_t                        high_next;
 
-    assign high_next = operand_r[CORR_W-1:HALF_OP_W] + borrow;
+    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) +
+        quarter_sum_t'(borrow[QUARTER_W-1:0]);
+    assign high_upper_less = operand_r[CORR_W-1-:QUARTER_W] - 1'b1;
+    assign high_upper_borrow = borrow[HALF_OP_W-1] && !high_lower[QUARTER_W];
+    assign high_next = {
+      high_upper_borrow ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
+      high_lower[QUARTER_W-1:0]
+    };
 
     agr_bank #(
         .WIDTH(HALF_OP_W)
