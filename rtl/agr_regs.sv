@@ -615,23 +615,14 @@ module agr_regs
   end
 
   // Egress sets
-  // A set takes the shadow in the cycle after the GO write. Only an APB write
-  // changes the shadow, and writes are two cycles apart, so it is held
+  // The latches take the shadow in the cycle after the GO write. Only an APB
+  // write changes the shadow, and writes are two cycles apart, so it is held
   // through that cycle. Only the actions are cleared by the core reset:
   // latency and asymmetry are read only under an action that a commit loaded
   // with them, so they keep no reset.
   path_settings_t tx_shadow;
-  logic           go_r;
 
   assign tx_shadow = '{latency: set_tx_latency_r, asym: set_asym_r, actions: set_tx_actions_r};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      go_r <= 1'b0;
-    end else begin
-      go_r <= go;
-    end
-  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_settings
     logic             load;
@@ -661,14 +652,17 @@ module agr_regs
     );
 
     // The latency feeds the sample adders of the path, which need the whole
-    // cycle, so it stays in flip-flops. They load at the edge that closes the
-    // latches, and hold the inverse so that their outputs need no inverter.
+    // cycle, so it stays in flip-flops, loaded at the GO edge. A frame sampled
+    // in the cycle after GO then reads the new latency from them and the new
+    // actions and asymmetry through the open latches, so it never sees a
+    // mixture. The flip-flops hold the inverse, so their outputs need no
+    // inverter.
     agr_bank #(
         .WIDTH(LAT_W)
     ) u_latency (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (go_r & port_mask[p]),
+        .i_en   (load),
         .i_d    (~tx_shadow.latency),
         .o_q    (latency_n)
     );

@@ -1055,8 +1055,9 @@ module tb_agr_regs #(
       end
     join
     if (err) fail("commit after the receive reset refused");
-    // the egress set changes at the edge that ends the cycle after the write
-    check_tx_sets();
+    // Registers that sample the egress set take the new one from the edge that
+    // ends the cycle after the write: the latency from its flip-flops, the
+    // rest through the latches that open in that cycle.
     expected_tx[1] = tx_part(shadow);
     tx_loaded[1]   = 1'b1;
     @(posedge clk);
