@@ -397,6 +397,7 @@ module agr_phc
   logic [SLEW_MAG_W-1:0] mag_left;
   logic mag_high_set;
   logic [SLEW_RATE_W-1:0] rate_next;
+  logic [SLEW_LOW_W+1:0] low_after_rate;
   logic covers_rate;
   logic [SLEW_RATE_W-1:0] amount;
   logic [SLEW_RATE_W-1:0] slew_delta_nxt;
@@ -439,8 +440,11 @@ module agr_phc
 
   // Without the high half the remainder is at least the amount, so what is
   // left after this edge is the low difference alone.
+  // The rate enters the low difference as a third term, so it meets one carry
+  // chain. Without the high half the low difference does not borrow.
   assign rate_next = write_slew_rate ? rate_written : slew_rate_r;
-  assign covers_rate = mag_high_set || (mag_low_left[SLEW_LOW_W-1:0] >= SLEW_LOW_W'(rate_next));
+  assign low_after_rate = {2'b00, mag_low} - {3'b000, slew_delta_r} - {3'b000, rate_next};
+  assign covers_rate = mag_high_set || !low_after_rate[SLEW_LOW_W+1];
   assign amount = covers_rate ? rate_next : mag_left[SLEW_RATE_W-1:0];
 
   always_comb begin
