@@ -51,7 +51,7 @@ std::string hex(uint32_t value) {
 struct Watch {
   explicit Watch(Bench& bench) : b(bench) {}
   Bench& b;
-  std::vector<std::vector<uint8_t>> epoch, pps, strobe, irq;
+  std::vector<std::vector<uint8_t>> epoch, slew, pps, strobe, irq;
   std::multimap<uint64_t, std::function<void()>> at_edge;
 
   void sample() {
@@ -63,11 +63,13 @@ struct Watch {
     if (b.core_in_reset()) return;
     const size_t index = b.epochs().size() - 1;
     const size_t cycle = b.phc_cycle() - 1;
-    for (auto* list : {&epoch, &pps, &strobe, &irq}) {
+    for (auto* list : {&epoch, &slew, &pps, &strobe, &irq}) {
       if (list->size() <= index) list->resize(index + 1);
       (*list)[index].resize(cycle + 1);
     }
-    epoch[index][cycle] = static_cast<uint8_t>((b.phc().read(cycle, REG_PHC_STATUS, nullptr) >> 4) & 3);
+    const uint32_t status = b.phc().read(cycle, REG_PHC_STATUS, nullptr);
+    epoch[index][cycle] = static_cast<uint8_t>((status >> 4) & 3);
+    slew[index][cycle] = static_cast<uint8_t>((status >> 1) & 1);
     pps[index][cycle] = b.pps_out() ? 1 : 0;
     strobe[index][cycle] = b.strobe_out() ? 1 : 0;
     irq[index][cycle] = b.irq_out() ? 1 : 0;
@@ -1398,6 +1400,317 @@ void test_meet_sample_commit(Bench& b) {
 }
 
 // ----------------------------------------------------------------------------
+// Slew rate written while a slew runs
+// ----------------------------------------------------------------------------
+constexpr uint32_t SLEW_ACTIVE = 1u << 1;
+constexpr uint32_t RATE_MAX = 0x7FFFFFFF;
+
+struct Snapshot {
+  size_t cycle = NONE;   // access cycle of the CAPTURE
+  uint32_t status = 0;
+  uint64_t seconds = 0;
+  uint32_t nanoseconds = 0;
+  uint64_t residence = 0;
+};
+
+// CAPTURE and its reads with no idle cycle, PHC_STATUS read in the access right after the CAPTURE
+Snapshot snapshot(Bench& b, const std::string& what) {
+  Snapshot shot;
+  const std::vector<ApbRead> run = b.write_read_run(
+      {{REG_PHC_CMD, PHC_CAPTURE}}, {REG_PHC_STATUS, REG_PHC_SEC_HI, REG_PHC_SEC_LO, REG_PHC_NSEC, REG_PHC_RES_HI, REG_PHC_RES_LO});
+  expect_run(b, run, 7, what + " capture");
+  if (run.size() != 7 || run[0].err) return shot;
+  shot.cycle = cycle_at(b, run[0].done_fs);
+  shot.status = run[1].value;
+  shot.seconds = (static_cast<uint64_t>(run[2].value) << 32) | run[3].value;
+  shot.nanoseconds = run[4].value;
+  shot.residence = (static_cast<uint64_t>(run[5].value) << 32) | run[6].value;
+  return shot;
+}
+
+// model SLEW_ACTIVE of a cycle in the current core epoch
+bool slew_active(Bench& b, const Watch& watch, size_t cycle) {
+  const std::vector<uint8_t>& levels = watch.slew[b.epochs().size() - 1];
+  return cycle < levels.size() && levels[cycle] != 0;
+}
+
+// the snapshot against the time of day of the model in the CAPTURE cycle and its status two cycles later
+void expect_model(Bench& b, const Watch& watch, const Snapshot& shot, const std::string& what) {
+  if (shot.cycle == NONE) return;
+  const Timeline line = timeline(b, b.epochs().size() - 1);
+  const agr_model::Tod& tod = line.tod(shot.cycle);
+  const uint32_t status = slew_active(b, watch, shot.cycle + 2) ? SLEW_ACTIVE : 0;
+  if (shot.seconds != tod.sec || shot.nanoseconds != tod.nsec) {
+    b.fail(what + ": CAPTURE in cycle " + std::to_string(shot.cycle) + " gives " + std::to_string(shot.seconds) + " s " +
+           std::to_string(shot.nanoseconds) + " ns, the slew rule gives " + std::to_string(tod.sec) + " s " +
+           std::to_string(tod.nsec) + " ns (fraction " + hex(tod.frac) + ")");
+  }
+  if ((shot.status & SLEW_ACTIVE) != (status & SLEW_ACTIVE)) {
+    b.fail(what + ": SLEW_ACTIVE reads " + std::to_string((shot.status >> 1) & 1) + ", the slew rule gives " +
+           std::to_string((status >> 1) & 1));
+  }
+}
+
+// time of day less the residence counter, in 2^-16 ns
+int64_t offset_units(const Snapshot& shot) {
+  const int64_t tod = static_cast<int64_t>(shot.seconds * NSEC_PER_SEC + shot.nanoseconds);
+  return tod * 65536 - static_cast<int64_t>(shot.residence);
+}
+
+// Four edges of the increment {2, fraction}, then the increment {2, 0} again; the time-of-day fraction
+// is left at the model's value, which the caller needs near one end of its range.
+uint32_t shift_fraction(Bench& b, uint32_t fraction, const std::string& what) {
+  const std::vector<ApbRead> run = b.write_run(
+      {{REG_PHC_INCR_FRAC, fraction}, {REG_PHC_INCR_NS, 2}, {REG_PHC_INCR_FRAC, 0}, {REG_PHC_INCR_NS, 2}});
+  expect_run(b, run, 4, what + " fraction shift");
+  b.run_core(4);
+  return b.epochs().back().tod.back().frac;
+}
+
+struct RateCase {
+  int32_t total;
+  uint32_t start, first, second;
+};
+
+// The increment is exactly 2 ns, so the time-of-day fraction holds still outside the slew. It is set
+// to 2^32 - 4 before the slew, which makes a time of day that gained even 4 units more than the
+// remainder lost read one nanosecond high, and to 0 afterwards, which shows any shortfall.
+void test_meet_slew_rate(Bench& b) {
+  auto watch = attach(b);
+  boot(b);
+  const std::vector<ApbRead> exact = b.write_run({{REG_PHC_INCR_FRAC, 0}, {REG_PHC_INCR_NS, 2}});
+  expect_run(b, exact, 2, "increment of 2 ns");
+
+  const RateCase cases[] = {
+      {100, RATE_MAX, 0x00000001, 0x40000000},
+      {-100, 0x00000001, RATE_MAX, 0x40000000},
+      {100, 0x12345678, 0x00000000, 0x40000001},
+      {-100, 0x00000000, 0x7FFFFFFE, 0x20000000},
+      {100, RATE_MAX, 0x20000000, 0x00000000},
+  };
+  std::set<int> first_gaps, second_gaps;
+  int trial = 0;
+  for (const RateCase& rates : cases) {
+    for (int delay = -1; delay <= 17; ++delay, ++trial) {
+      const int later = (delay + 5 * (trial / 19) + 1) % 19 - 1;
+      const std::string what = "slew " + std::to_string(rates.total) + " ns, rates " + hex(rates.start) + " " +
+                               hex(rates.first) + " " + hex(rates.second) + ", trial " + std::to_string(trial);
+
+      // time base
+      load_time(b, 0x2000 + static_cast<uint64_t>(trial), 500000000);
+      const uint32_t high = shift_fraction(b, 0x3FFFFFFF, what);
+      if (high < 0xFFFFFFF0u) b.fail(what + ": testbench: time-of-day fraction " + hex(high) + " before the slew");
+      expect_run(b, b.write_run({{REG_PHC_SLEW_RATE, rates.start}, {REG_PHC_SLEW_TOTAL, static_cast<uint32_t>(rates.total)}}),
+                 2, what + " slew setup");
+      const Snapshot before = snapshot(b, what + " before the slew");
+      expect_model(b, *watch, before, what + " before the slew");
+
+      // SLEW, then two rate writes at the swept distances
+      std::vector<ApbRead> accesses;
+      auto write_after = [&](std::vector<std::pair<uint32_t, uint32_t>> writes, int idle) {
+        if (idle > 0) b.run_core(static_cast<uint64_t>(idle));
+        for (const ApbRead& access : b.write_run(writes)) accesses.push_back(access);
+      };
+      // a distance of -1 chains the write into the previous run, with no idle cycle
+      std::vector<std::vector<std::pair<uint32_t, uint32_t>>> runs = {{{REG_PHC_CMD, PHC_SLEW}}};
+      std::vector<int> idle = {0};
+      for (const auto& next : {std::make_pair(delay, rates.first), std::make_pair(later, rates.second)}) {
+        if (next.first < 0) {
+          runs.back().push_back({REG_PHC_SLEW_RATE, next.second});
+        } else {
+          runs.push_back({{REG_PHC_SLEW_RATE, next.second}});
+          idle.push_back(next.first);
+        }
+      }
+      for (size_t k = 0; k < runs.size(); ++k) write_after(runs[k], idle[k]);
+      expect_run(b, accesses, 3, what + " rate writes");
+      if (accesses.size() != 3) continue;
+      const int first_gap = static_cast<int>(cycle_at(b, accesses[1].done_fs) - cycle_at(b, accesses[0].done_fs));
+      const int second_gap = static_cast<int>(cycle_at(b, accesses[2].done_fs) - cycle_at(b, accesses[1].done_fs));
+      first_gaps.insert(first_gap);
+      second_gaps.insert(second_gap);
+
+      // while the slew runs, CAPTUREs at spacings that give the fraction several phases
+      const Timeline line = timeline(b, b.epochs().size() - 1);
+      for (int probe = 0; probe < 6; ++probe) {
+        const std::vector<ApbRead> run = b.write_read_run({{REG_PHC_CMD, PHC_CAPTURE}}, {REG_PHC_STATUS, REG_PHC_NSEC});
+        if (run.size() != 3 || run[0].err) {
+          b.fail(what + ": testbench: CAPTURE probe " + std::to_string(probe) + " not completed");
+          break;
+        }
+        const size_t cycle = cycle_at(b, run[0].done_fs);
+        const bool active = (run[1].value & SLEW_ACTIVE) != 0;
+        if (run[2].value != line.tod(cycle).nsec || active != slew_active(b, *watch, cycle + 2)) {
+          b.fail(what + ": probe " + std::to_string(probe) + ", CAPTURE in cycle " + std::to_string(cycle) + " gives " +
+                 std::to_string(run[2].value) + " ns, SLEW_ACTIVE " + std::to_string(active) + "; the slew rule gives " +
+                 std::to_string(line.tod(cycle).nsec) + " ns (fraction " + hex(line.tod(cycle).frac) + "), SLEW_ACTIVE " +
+                 std::to_string(slew_active(b, *watch, cycle + 2)));
+        }
+        b.run_core(static_cast<uint64_t>(probe % 3));
+      }
+      const Snapshot during = snapshot(b, what + " during the slew");
+      expect_model(b, *watch, during, what + " during the slew");
+      if (during.cycle != NONE && !slew_active(b, *watch, during.cycle + 2)) {
+        b.fail(what + ": testbench: the slew ended inside the window");
+      }
+
+      // to the end of the slew
+      b.expect_write(REG_PHC_SLEW_RATE, RATE_MAX, true, what + " finishing rate");
+      b.run_until([&] { return (b.read(REG_PHC_STATUS) & SLEW_ACTIVE) == 0; }, 1200);
+      const Snapshot after = snapshot(b, what + " after the slew");
+      expect_model(b, *watch, after, what + " after the slew");
+      const int64_t gained = offset_units(after) - offset_units(before);
+      if (gained != static_cast<int64_t>(rates.total) * 65536) {
+        b.fail(what + " (SLEW " + std::to_string(first_gap) + " cycles before the first rate write, " +
+               std::to_string(second_gap) + " between the rate writes): the time of day gained " +
+               std::to_string(static_cast<double>(gained) / 65536) + " ns over the residence counter, PHC_SLEW_TOTAL is " +
+               std::to_string(rates.total) + " ns");
+      }
+      const uint32_t low = shift_fraction(b, 1, what);
+      if (low != 0) b.fail(what + ": testbench: time-of-day fraction " + hex(low) + " after the slew");
+      const Snapshot settled = snapshot(b, what + " with fraction 0");
+      expect_model(b, *watch, settled, what + " with fraction 0");
+    }
+  }
+
+  std::string list;
+  for (int gap : first_gaps) list += " " + std::to_string(gap);
+  std::printf("SLEW to first rate write, access cycles apart:%s\n", list.c_str());
+  list.clear();
+  for (int gap : second_gaps) list += " " + std::to_string(gap);
+  std::printf("first to second rate write, access cycles apart:%s\n", list.c_str());
+  for (int gap = 2; gap < 18; ++gap) {
+    if (!first_gaps.count(gap) || !second_gaps.count(gap)) {
+      b.fail("testbench: no rate write " + std::to_string(gap) + " cycles after the previous access");
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Reset values in use right after a core reset
+// ----------------------------------------------------------------------------
+constexpr uint64_t INCR_RESET = (2ull << 32) | 0x8F5C28F6u;
+
+// time of day of cycle n after a reset with the reset increment in force throughout, in 2^-32 ns
+unsigned __int128 reset_time(size_t n) { return static_cast<unsigned __int128>(n) * INCR_RESET; }
+
+void expect_reset_time(Bench& b, const Watch& watch, const Snapshot& shot, const std::string& what) {
+  if (shot.cycle == NONE) return;
+  const unsigned __int128 units = reset_time(shot.cycle);
+  const uint64_t ns = static_cast<uint64_t>(units >> 32);
+  const uint64_t res = static_cast<uint64_t>(units >> 16);
+  if (shot.seconds * NSEC_PER_SEC + shot.nanoseconds != ns || shot.residence != res) {
+    b.fail(what + ": CAPTURE in cycle " + std::to_string(shot.cycle) + " gives " + std::to_string(shot.seconds) + " s " +
+           std::to_string(shot.nanoseconds) + " ns, residence " + std::to_string(shot.residence) +
+           "; the reset increment 2.56 ns from cycle 0 gives " + std::to_string(ns) + " ns, residence " +
+           std::to_string(res));
+  }
+  expect_model(b, watch, shot, what);
+}
+
+// Every register away from its reset value, a slew running and the strobe armed, then a core reset
+// and, from its first access on, a PHC_INCR_NS write that must apply the reset PHC_INCR_FRAC, SLEW
+// commands on the reset PHC_SLEW_TOTAL and PHC_SLEW_RATE, a PPS with the reset PPS_WIDTH of 0 and a
+// strobe armed on the reset STROBE_PERIOD of 0 (one-shot).
+void test_meet_reset_values_use(Bench& b) {
+  auto watch = attach(b);
+  boot(b);
+
+  // held state away from reset
+  for (const Writable& entry : writables()) {
+    if (entry.write) b.expect_write(entry.reg, entry.value, true, hex(entry.reg) + " before the reset");
+  }
+  b.expect_write(REG_PHC_SLEW_RATE, RATE_MAX, true, "PHC_SLEW_RATE before the reset");
+  b.expect_write(REG_PHC_SLEW_TOTAL, 100000, true, "PHC_SLEW_TOTAL before the reset");
+  b.expect_write(REG_PHC_CMD, PHC_SLEW, true, "SLEW before the reset");
+  b.expect_write(REG_STROBE_CTRL, 1, true, "strobe armed before the reset");
+  b.run_core(40);
+  b.expect_read(REG_PHC_STATUS, SLEW_ACTIVE, "slew running before the reset");
+  b.core_reset(RESET_CYCLES);
+
+  // increment: the first access writes NS alone
+  const std::vector<ApbRead> first = b.write_read_run({{REG_PHC_INCR_NS, 2}}, {REG_PHC_INCR_FRAC, REG_PHC_INCR_NS});
+  expect_run(b, first, 3, "PHC_INCR_NS in the first access");
+  if (first.size() == 3) {
+    const size_t cycle = cycle_at(b, first[0].done_fs);
+    std::printf("PHC_INCR_NS write completed in core cycle %zu after the reset\n", cycle);
+    if (cycle == NONE || cycle > 2) b.fail("testbench: the PHC_INCR_NS write was not the first access after the reset");
+    expect_value(b, first[1], 0x8F5C28F6, "PHC_INCR_FRAC after the first write");
+    expect_value(b, first[2], 2, "PHC_INCR_NS after the first write");
+  }
+  const Snapshot early = snapshot(b, "first CAPTURE");
+  expect_reset_time(b, *watch, early, "first CAPTURE after the reset");
+  b.run_core(10000);
+  const Snapshot late = snapshot(b, "second CAPTURE");
+  expect_reset_time(b, *watch, late, "second CAPTURE after the reset");
+  if (early.cycle != NONE && late.cycle != NONE) {
+    const double cycles = static_cast<double>(late.cycle - early.cycle);
+    const double gained = static_cast<double>(late.nanoseconds) - static_cast<double>(early.nanoseconds);
+    const double want = cycles * static_cast<double>(INCR_RESET) / 4294967296.0;
+    std::printf("%.0f cycles between the CAPTUREs: %.0f ns, %.3f ns per cycle\n", cycles, gained, gained / cycles);
+    if (std::fabs(gained - want) >= 1.0) {
+      b.fail("the time of day gained " + std::to_string(gained) + " ns in " + std::to_string(cycles) +
+             " cycles, the reset increment {2, 0x8F5C28F6} gives " + std::to_string(want) + " ns");
+    }
+  }
+
+  // SLEW on the reset total, then on a written total with the reset rate
+  b.expect_write(REG_PHC_CMD, PHC_SLEW, true, "SLEW with the reset total");
+  b.run_core(200);
+  expect_reset_time(b, *watch, snapshot(b, "after SLEW"), "200 cycles after a SLEW with the reset PHC_SLEW_TOTAL");
+  b.expect_write(REG_PHC_SLEW_TOTAL, 40, true, "PHC_SLEW_TOTAL");
+  b.expect_write(REG_PHC_CMD, PHC_SLEW, true, "SLEW with the reset rate");
+  b.run_core(200);
+  const Snapshot stalled = snapshot(b, "after SLEW of 40 ns");
+  expect_reset_time(b, *watch, stalled, "200 cycles after a SLEW of 40 ns with the reset PHC_SLEW_RATE");
+  if (!(stalled.status & SLEW_ACTIVE)) b.fail("SLEW of 40 ns at rate 0: SLEW_ACTIVE reads 0, the remainder is 40 ns");
+  b.expect_read(REG_PHC_SLEW_RATE, 0, "PHC_SLEW_RATE after the SLEW");
+  b.expect_write(REG_PHC_SLEW_TOTAL, 0, true, "PHC_SLEW_TOTAL");
+  b.expect_write(REG_PHC_CMD, PHC_SLEW, true, "SLEW of 0");
+  b.expect_read(REG_PHC_STATUS, 0, "PHC_STATUS after a SLEW of 0");
+
+  // PPS with the reset width: no pulse, the cause still set
+  const size_t epoch = b.epochs().size() - 1;
+  load_time(b, 7, NSEC_PER_SEC - 600);
+  const size_t loaded = b.phc_cycle() - 1;
+  if (b.read(REG_IRQ_STATUS) & IRQ_PPS) b.fail("PPS cause set before the second");
+  b.run_core(400);
+  const std::vector<size_t> want = timeline(b, epoch).pps_cycles(loaded, watch->epoch[epoch]);
+  const std::vector<size_t> seen = rises(watch->pps[epoch], 1, watch->pps[epoch].size());
+  if (want.size() != 1) b.fail("testbench: the rule gives " + std::to_string(want.size()) + " PPS rises after the load");
+  if (!seen.empty()) {
+    b.fail("o_pps rose in cycle " + std::to_string(seen[0]) + " with the reset PPS_WIDTH of 0, " +
+           std::to_string(high_run(watch->pps[epoch], seen[0])) + " cycles wide; expected no pulse");
+  }
+  if (!(b.read(REG_IRQ_STATUS) & IRQ_PPS)) b.fail("PPS cause not set after the second with PPS_WIDTH 0");
+
+  // strobe armed without a period write
+  const Snapshot now = snapshot(b, "strobe start");
+  if (now.cycle == NONE) return;
+  const uint64_t start = now.seconds * NSEC_PER_SEC + now.nanoseconds + 300;
+  const uint32_t seconds = static_cast<uint32_t>(start / NSEC_PER_SEC);
+  const uint32_t nsec = static_cast<uint32_t>(start % NSEC_PER_SEC);
+  const std::vector<ApbRead> arm = b.write_read_run(
+      {{REG_STROBE_SEC, seconds}, {REG_STROBE_NSEC, nsec}, {REG_STROBE_CTRL, 1}}, {REG_STROBE_PERIOD, REG_STROBE_CTRL});
+  expect_run(b, arm, 5, "strobe arm");
+  if (arm.size() != 5) return;
+  expect_value(b, arm[3], 0, "STROBE_PERIOD at its reset value");
+  expect_value(b, arm[4], 1, "STROBE_CTRL armed");
+  const size_t access = cycle_at(b, arm[2].done_fs);
+  b.run_core(900);
+  const size_t end = b.phc_cycle() - 1;
+  const Timeline line = timeline(b, epoch);
+  const size_t reach = line.reached((static_cast<Units>(seconds) * NSEC_PER_SEC + nsec) << 8, access + 1);
+  const std::vector<size_t> pulses = rises(watch->strobe[epoch], access + 1, end);
+  if (reach + 2 >= end || pulses.size() != 1 || pulses[0] != reach + 2) {
+    b.fail("strobe with the reset STROBE_PERIOD of 0: " + std::to_string(pulses.size()) + " pulses, first in cycle " +
+           std::to_string(pulses.empty() ? 0 : pulses[0]) + "; expected one pulse in cycle " + std::to_string(reach + 2));
+  }
+  b.expect_read(REG_STROBE_CTRL, 0, "STROBE_CTRL after the one-shot pulse");
+  if (b.read(REG_IRQ_STATUS) & IRQ_STROBE_DISARM) b.fail("STROBE_DISARM set after a one-shot pulse");
+}
+
+// ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
 const RegisterTest registered[] = {
@@ -1409,6 +1722,8 @@ const RegisterTest registered[] = {
     {"meet_rx_reset_mailbox", test_meet_rx_reset_mailbox},
     {"meet_step_insert", test_meet_step_insert},
     {"meet_sample_commit", test_meet_sample_commit},
+    {"meet_slew_rate", test_meet_slew_rate},
+    {"meet_reset_values_use", test_meet_reset_values_use},
 };
 
 }  // namespace

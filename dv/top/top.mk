@@ -68,7 +68,8 @@ TOP_TESTS += $(TOP_STORAGE_TESTS)
 # requests that meet on one register, hold or cycle (tests_meet.cpp), and those of them that also run
 # on the one-port and eight-port builds
 TOP_MEET_TESTS := meet_shadow_commit meet_reset_first_access meet_write_pairs meet_capture_read \
-                  meet_queue_next meet_rx_reset_mailbox meet_step_insert meet_sample_commit
+                  meet_queue_next meet_rx_reset_mailbox meet_step_insert meet_sample_commit \
+                  meet_slew_rate meet_reset_values_use
 TOP_MEET_PARAM := meet_shadow_commit meet_queue_next meet_rx_reset_mailbox meet_sample_commit
 
 TOP_TESTS       += $(TOP_MEET_TESTS)
