@@ -98,8 +98,9 @@ module agr_event
   logic [EVENT_INPUTS-1:0] event_prev_r;
   logic [SETTLE_W-1:0] settle_r;
   logic [EVENT_INPUTS-1:0] capture_valid_r;
-  tsq_time_t capture_time_r, capture_time_nxt;
-  epoch_t capture_epoch_r;
+  tsq_time_t capture_time_nxt;
+  tsq_time_t [EVENT_INPUTS-1:0] capture_time_r;
+  epoch_t [EVENT_INPUTS-1:0] capture_epoch_r;
 
   // ==========================================================================
   // Access decode and refusals
@@ -509,22 +510,26 @@ module agr_event
   end
 
   // The capture time and epoch are read only under a valid pulse, so they
-  // need no reset.
-  // held inverted, as the settings are
-  logic [$bits(tsq_time_t)+$bits(epoch_t)-1:0] capture_n;
+  // need no reset. Each input has its own bank, which keeps the word until
+  // that input's next hit. An input level is held for two cycles to be
+  // seen, so the queue can latch the word in the cycle after the valid.
+  for (genvar input_index = 0; input_index < EVENT_INPUTS; input_index++) begin : g_capture
+    // held inverted, as the settings are
+    logic [$bits(tsq_time_t)+$bits(epoch_t)-1:0] capture_n;
 
-  agr_bank #(
-      .WIDTH($bits(tsq_time_t) + $bits(epoch_t)),
-      .RESET(1'b0)
-  ) u_capture_bank (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (event_hit != '0),
-      .i_d    (~{capture_time_nxt, i_epoch}),
-      .o_q    (capture_n)
-  );
+    agr_bank #(
+        .WIDTH($bits(tsq_time_t) + $bits(epoch_t)),
+        .RESET(1'b0)
+    ) u_capture_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (event_hit[input_index]),
+        .i_d    (~{capture_time_nxt, i_epoch}),
+        .o_q    (capture_n)
+    );
 
-  assign {capture_time_r, capture_epoch_r} = ~capture_n;
+    assign {capture_time_r[input_index], capture_epoch_r[input_index]} = ~capture_n;
+  end
 
   // ==========================================================================
   // Outputs
@@ -532,8 +537,8 @@ module agr_event
   assign o_pps = pps_r;
   assign o_strobe = strobe_r;
   assign o_capture_valid = capture_valid_r;
-  assign o_capture_time = {EVENT_INPUTS{capture_time_r}};
-  assign o_capture_epoch = {EVENT_INPUTS{capture_epoch_r}};
+  assign o_capture_time = capture_time_r;
+  assign o_capture_epoch = capture_epoch_r;
   assign o_pps_irq = pps_irq_r;
   assign o_strobe_disarm = disarm_r;
   assign o_event_irq = capture_valid_r != '0;
@@ -602,8 +607,18 @@ module agr_event
   assert property (o_strobe_disarm |-> !armed);
 
   // capture
-  a_capture_nsec :
-  assert property (o_capture_valid != '0 |-> capture_time_r.nsec < NSEC_PER_SEC);
+  // The hold through the cycle after the valid relies on the two-cycle input
+  // rule. Without it a change of edge between two hits could give hits in
+  // consecutive cycles.
+  for (genvar input_index = 0; input_index < EVENT_INPUTS; input_index++) begin : g_capture_check
+    a_capture_nsec :
+    assert property (o_capture_valid[input_index] |-> capture_time_r[input_index].nsec
+        < NSEC_PER_SEC);
+    a_capture_held :
+    assert property (o_capture_valid[input_index] |=> $stable(
+        {capture_time_r[input_index], capture_epoch_r[input_index]}
+    ));
+  end
   a_capture_enabled :
   assert property (o_capture_valid != '0 |-> ($past(
       event_enable_r

@@ -482,6 +482,7 @@ module tb_agr_phc;
   localparam logic [127:0] FINE_PER_S = NS_PER_S << 8;
 
   typedef struct {
+    int           input_index;
     int           cycle;
     logic [127:0] tau10;
     logic [1:0]   epoch;
@@ -501,12 +502,15 @@ module tb_agr_phc;
   logic [127:0] ev_strobe_target[$];
   ev_capture_t ev_changes[$];
   ev_capture_t ev_captures[$];
+  logic [EVENT_INPUTS-1:0] ev_valid_prev;
+  logic [$bits(tsq_time_t)+$bits(epoch_t)-1:0] ev_word_prev[EVENT_INPUTS];
 
   int n_ev_pps;
   int n_ev_strobe;
   int n_ev_capture;
   int n_ev_capture_borrow;
   int n_ev_capture_tie;
+  int n_ev_capture_other_next;
 
   function automatic logic [127:0] m_incr_fine();
     return {118'd0, m_incr_ns, m_incr_frac[31:24]};
@@ -556,17 +560,35 @@ module tb_agr_phc;
       n_ev_strobe++;
     end
     capture_due = '0;
-    if (ev_captures.size() != 0 && ev_captures[0].cycle == cycle_count) capture_due[0] = 1'b1;
+    foreach (ev_captures[index]) begin
+      if (ev_captures[index].cycle == cycle_count)
+        capture_due[ev_captures[index].input_index] = 1'b1;
+    end
     if (ev_capture_valid !== capture_due) begin
       fail($sformatf("capture valid %b expected %b", ev_capture_valid, capture_due));
     end
-    if (capture_due[0]) begin
+    while (ev_captures.size() != 0 && ev_captures[0].cycle == cycle_count) begin
       check_capture(ev_captures.pop_front());
       n_ev_capture++;
     end
 
+    // The queue latches a word in the cycle after its valid, so each word
+    // must hold through that cycle, also when the other input is captured.
+    for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
+      if (ev_valid_prev[input_index]
+          && {ev_capture_time[input_index], ev_capture_epoch[input_index]}
+          !== ev_word_prev[input_index]) begin
+        fail($sformatf("input %0d word moved in the cycle after its valid", input_index));
+      end
+      if (ev_valid_prev[input_index] && (capture_due & ~(EVENT_INPUTS'(1) << input_index)) != '0) begin
+        n_ev_capture_other_next++;
+      end
+      ev_word_prev[input_index] = {ev_capture_time[input_index], ev_capture_epoch[input_index]};
+    end
+    ev_valid_prev = capture_due;
+
     // 1PPS decision on this cycle's time
-    fine  = (m_time >> 24) % FINE_PER_S;
+    fine = (m_time >> 24) % FINE_PER_S;
     ahead = fine + m_lead_fine() >= FINE_PER_S;
     if (ev_ahead_valid && ahead && !ev_ahead_prev && !m_pulse) begin
       ev_pps_due.push_back(cycle_count + 2);
@@ -584,7 +606,7 @@ module tb_agr_phc;
     end
 
     // an input change two cycles back is captured on this cycle's time
-    if (ev_changes.size() != 0 && ev_changes[0].cycle + 2 == cycle_count) begin
+    while (ev_changes.size() != 0 && ev_changes[0].cycle + 2 == cycle_count) begin
       change = ev_changes.pop_front();
       half_fine = 2 * (m_time >> 24) - 3 * m_incr_fine() + 128'd256;
       change.value = half_fine / 512;
@@ -603,12 +625,15 @@ module tb_agr_phc;
     logic signed [127:0] error10;
     logic signed [127:0] bound10;
     bit match;
+    tsq_time_t word;
+    epoch_t epoch;
+    word  = ev_capture_time[expected.input_index];
+    epoch = ev_capture_epoch[expected.input_index];
     match = 0;
     for (int option = 0; option < 2; option++) begin
       value = expected.value - 128'(option);
       if (option == 1 && !expected.tie) continue;
-      if (ev_capture_time[0].nsec == 30'(value % NS_PER_S)
-          && ev_capture_time[0].sec == 2'(value / NS_PER_S)) begin
+      if (word.nsec == 30'(value % NS_PER_S) && word.sec == 2'(value / NS_PER_S)) begin
         match = 1;
         if (option == 1) n_ev_capture_tie++;
         break;
@@ -616,14 +641,17 @@ module tb_agr_phc;
     end
     if (!match) begin
       fail($sformatf(
-           "capture %0d.%09d expected %0d ns",
-           ev_capture_time[0].sec,
-           ev_capture_time[0].nsec,
+           "input %0d capture %0d.%09d expected %0d ns",
+           expected.input_index,
+           word.sec,
+           word.nsec,
            expected.value
            ));
     end
-    if (ev_capture_epoch[0] !== expected.epoch) begin
-      fail($sformatf("capture epoch %0d expected %0d", ev_capture_epoch[0], expected.epoch));
+    if (epoch !== expected.epoch) begin
+      fail($sformatf(
+           "input %0d capture epoch %0d expected %0d", expected.input_index, epoch, expected.epoch
+           ));
     end
     error10 = value * UNITS_PER_NS * 10 - expected.tau10;
     if (error10 < 0) error10 = -error10;
@@ -1418,10 +1446,11 @@ module tb_agr_phc;
 
   // An input change at a point within the current cycle, 2 to 9 tenths of
   // the clock period after its edge.
-  task automatic event_change(input int tenths);
+  task automatic event_change(input int input_index, input int tenths);
     ev_capture_t change;
     logic level;
-    level = ~ev_in[0];
+    level = ~ev_in[input_index];
+    change.input_index = input_index;
     change.cycle = cycle_count;
     change.tau10 = m_time * 10 + m_incr() * 128'(tenths);
     if (level) ev_changes.push_back(change);
@@ -1430,7 +1459,7 @@ module tb_agr_phc;
         automatic logic held = level;
         automatic int   wait_time = tenths - 1;
         #(wait_time);
-        ev_in[0] = held;
+        ev_in[input_index] = held;
       end
     join_none
   endtask
@@ -1469,13 +1498,19 @@ module tb_agr_phc;
     set_incr(nsec, frac);
     load_time(48'd10, 30'd999_999_700);
     ev_ahead_valid = 1'b0;
+    ev_valid_prev = '0;
     ev_watch = 1'b1;
     idle(2);
 
     // 1PPS and a strobe across a second, captures at every tenth of a cycle
+    // Input 1 changes with input 0 or in the next cycle, so that rising
+    // edges of the two come in one cycle and in adjacent cycles.
     event_arm(32'd10, 30'd999_999_800, 30'd37);
     for (int index = 0; index < 120; index++) begin
-      event_change(2 + index % 8);
+      event_change(0, 2 + index % 8);
+      if ((index / 2) % 2 == 0) event_change(1, 2 + rnd(8));
+      idle(1);
+      if ((index / 2) % 2 == 1) event_change(1, 2 + rnd(8));
       idle(3 + rnd(3));
     end
     event_disarm();
@@ -1487,7 +1522,7 @@ module tb_agr_phc;
     // captures close around the next second
     load_time(48'd11, 30'd999_999_900);
     for (int index = 0; index < 60; index++) begin
-      event_change(2 + rnd(8));
+      event_change(0, 2 + rnd(8));
       idle(3);
     end
     idle(4);
@@ -1501,7 +1536,7 @@ module tb_agr_phc;
   task automatic test_event_ends();
     apply_reset(3);
     event_write(A_PPS_WIDTH, 32'd1);
-    event_write(A_EVENT_CTRL, 32'h1);
+    event_write(A_EVENT_CTRL, 32'h3);
     idle(4);
     event_run(2'd1, 32'h0);
     event_run(2'd3, 32'hFFFF_FFFF);
@@ -1620,6 +1655,8 @@ module tb_agr_phc;
     n_ev_capture = 0;
     n_ev_capture_borrow = 0;
     n_ev_capture_tie = 0;
+    n_ev_capture_other_next = 0;
+    ev_valid_prev = '0;
     ev_watch = 0;
     ev_armed = 0;
     ev_req = '0;
@@ -1689,6 +1726,7 @@ module tb_agr_phc;
     require(n_ev_strobe, "strobe pulse");
     require(n_ev_capture, "event capture");
     require(n_ev_capture_borrow, "event capture borrowing from the seconds");
+    require(n_ev_capture_other_next, "event capture in the cycle after the other input's");
     $display("TEST PASSED agr_phc");
     $finish;
   end
