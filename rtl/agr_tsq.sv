@@ -140,7 +140,8 @@ module agr_tsq
   logic    [EVENT_INPUTS-1:0] event_pending_nxt;
   logic    [EVENT_INPUTS-1:0] event_load;
   logic    [EVENT_INPUTS-1:0] event_lost;
-  stamp_t  [EVENT_INPUTS-1:0] event_hold_r;
+  stamp_t  [EVENT_INPUTS-1:0] event_stamp_in;
+  stamp_t  [EVENT_INPUTS-1:0] event_stamp;
 
   assign tx_grant    = grant[TX_FIRST+:NUM_PORTS];
   assign event_grant = grant[EVENT_FIRST+:EVENT_INPUTS];
@@ -197,15 +198,22 @@ module agr_tsq
     );
   end
 
+  // agr_event keeps the word of an input until that input's next hit, at
+  // least two cycles after the valid, so event entries go to latches too.
   for (genvar input_index = 0; input_index < EVENT_INPUTS; input_index++) begin : g_event_hold
-    agr_bank #(
+    assign event_stamp_in[input_index] = '{
+            time_word: i_event_time[input_index],
+            epoch: i_event_epoch[input_index]
+        };
+
+    agr_latch_bank #(
         .WIDTH($bits(stamp_t))
     ) u_hold (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (event_load[input_index]),
-        .i_d    ({i_event_time[input_index], i_event_epoch[input_index]}),
-        .o_q    (event_hold_r[input_index])
+        .i_d    (event_stamp_in[input_index]),
+        .o_q    (event_stamp[input_index])
     );
   end
 
@@ -241,8 +249,8 @@ module agr_tsq
     for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
       offer[EVENT_FIRST+input_index].tag.kind = 1'b1;
       offer[EVENT_FIRST+input_index].tag.port = TAG_PORT_W'(input_index);
-      offer[EVENT_FIRST+input_index].epoch = event_hold_r[input_index].epoch;
-      offer[EVENT_FIRST+input_index].value = event_hold_r[input_index].time_word;
+      offer[EVENT_FIRST+input_index].epoch = event_stamp[input_index].epoch;
+      offer[EVENT_FIRST+input_index].value = event_stamp[input_index].time_word;
     end
   end
 
@@ -559,20 +567,29 @@ module agr_tsq
 `endif
 
   // The proofs read the latch banks as registers that load at the enable
-  // edge, which holds only while each path keeps its stamp through the next
-  // cycle.
+  // edge, which holds only while each path and each event input keeps its
+  // stamp through the next cycle.
 `ifdef FORMAL
-  logic   [NUM_PORTS-1:0] tx_load_r = '0;
-  stamp_t [NUM_PORTS-1:0] tx_stamp_at_load_r;
+  logic   [   NUM_PORTS-1:0] tx_load_r = '0;
+  stamp_t [   NUM_PORTS-1:0] tx_stamp_at_load_r;
+  logic   [EVENT_INPUTS-1:0] event_load_r = '0;
+  stamp_t [EVENT_INPUTS-1:0] event_stamp_at_load_r;
 
   always_ff @(posedge i_clk) begin
-    tx_load_r          <= tx_load & {NUM_PORTS{i_rst_n}};
-    tx_stamp_at_load_r <= tx_stamp_in;
+    tx_load_r             <= tx_load & {NUM_PORTS{i_rst_n}};
+    tx_stamp_at_load_r    <= tx_stamp_in;
+    event_load_r          <= event_load & {EVENT_INPUTS{i_rst_n}};
+    event_stamp_at_load_r <= event_stamp_in;
   end
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (tx_load_r[port]) assume (tx_stamp_in[port] == tx_stamp_at_load_r[port]);
+    end
+    for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
+      if (event_load_r[input_index]) begin
+        assume (event_stamp_in[input_index] == event_stamp_at_load_r[input_index]);
+      end
     end
   end
 `endif

@@ -137,18 +137,18 @@ module tb_agr_tsq #(
         .i_rx_clk       (rx_clk[p]),
         .i_rx_rst_n     (rx_rst_n[p]),
         .i_rx_core_rst_n(rx_core_rst_n),
-        .i_ts_valid(ts_valid[p]),
-        .i_ts_desc (ts_desc[p]),
-        .i_ts_corr (ts_corr[p]),
-        .i_ts_epoch(ts_epoch[p]),
-        .i_clk     (clk),
-        .i_rst_n   (rst_n),
-        .o_valid   (mb_valid[p]),
-        .o_tag_n   (mb_tag_n[p]),
-        .o_corr_n  (mb_corr_n[p]),
-        .o_epoch_n (mb_epoch_n[p]),
-        .i_take    (mb_take[p]),
-        .o_drop    (mb_drop[p])
+        .i_ts_valid     (ts_valid[p]),
+        .i_ts_desc      (ts_desc[p]),
+        .i_ts_corr      (ts_corr[p]),
+        .i_ts_epoch     (ts_epoch[p]),
+        .i_clk          (clk),
+        .i_rst_n        (rst_n),
+        .o_valid        (mb_valid[p]),
+        .o_tag_n        (mb_tag_n[p]),
+        .o_corr_n       (mb_corr_n[p]),
+        .o_epoch_n      (mb_epoch_n[p]),
+        .i_take         (mb_take[p]),
+        .o_drop         (mb_drop[p])
     );
   end
 
@@ -680,10 +680,14 @@ module tb_agr_tsq #(
     tx_valid <= ports;
   endtask
 
+  // As agr_event does, an input keeps its time word and epoch through the
+  // cycle after its valid.
   task automatic event_pulse(input logic [EVENT_INPUTS-1:0] inputs, input bit old_epoch);
     for (int input_index = 0; input_index < EVENT_INPUTS; input_index++) begin
-      ev_time[input_index]  <= '{sec: 2'(pick(0, 3)), nsec: 30'(pick(0, 999_999_999))};
-      ev_epoch[input_index] <= old_epoch ? time_epoch - 2'd1 : time_epoch;
+      if (!ev_valid[input_index]) begin
+        ev_time[input_index]  <= '{sec: 2'(pick(0, 3)), nsec: 30'(pick(0, 999_999_999))};
+        ev_epoch[input_index] <= old_epoch ? time_epoch - 2'd1 : time_epoch;
+      end
     end
     ev_valid <= inputs;
   endtask
@@ -807,7 +811,13 @@ module tb_agr_tsq #(
   endtask
 
   task automatic access (input bit write, input logic [11:0] addr);
-    reg_req <= '{wr: write, rd: !write, addr: addr, wdata: {next_random()}, wdata_held: reg_req.wdata};
+    reg_req <= '{
+        wr: write,
+        rd: !write,
+        addr: addr,
+        wdata: {next_random()},
+        wdata_held: reg_req.wdata
+    };
   endtask
 
   // one cycle with a register access and nothing else
@@ -1131,8 +1141,8 @@ module tb_agr_tsq #(
           // second. The first such round is at least 61 ns ahead, so it
           // carries whatever the intake wait.
           time_nsec = 30'd999_999_950 - 30'(pick(0, 10));
-          item.residence = -longint'(pick((round == 1) ? 61 : 40, 100)) * 65536
-              - longint'(pick(0, 65535));
+          item.residence = -longint'(pick((round == 1) ? 61 : 40, 100)) * 65536 -
+              longint'(pick(0, 65535));
         end
         rx_items[port].push_back(item);
         rx_wait();
