@@ -496,12 +496,12 @@ module agr_edit
     };
   end
 
-  // The add is built from 16-bit blocks. Each upper block is added for both
+  // The add is built from 8-bit blocks. Each upper block is added for both
   // carries in, and the block carries run through one AND-OR a block and
   // pick the results, so no carry ripples through more than one block. The
   // blocks are kept apart, because merged they would form one 64-bit carry
   // chain again.
-  localparam int BLOCK_W = 16;
+  localparam int BLOCK_W = 8;
   localparam int BLOCKS = CORR_W / BLOCK_W;
 
   logic [BLOCKS:0] block_carry;
