@@ -343,13 +343,27 @@ module agr_tscalc
 
     assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
 
-    assign o_tod_op = '{
-            sec: {
-              sec_r[SEC_W-1:SEC_LOW_W] + (SEC_W - SEC_LOW_W)'(sec_high_r),
-              sec_r[SEC_LOW_W-1:0] + SEC_LOW_W'(wrap_r)
-            },
-            nsec: wrap_r ? NSEC_W'(nsec_less) : nsec_sum
-        };
+    // Carried second
+    // A bit takes the carry where every lower bit of its half is set. The
+    // masks depend on the seconds alone, which hold from the sample, so only
+    // the last gate of each bit waits for the carry. They are kept as built,
+    // because synthesis otherwise ran the carry through a chain of 14 gates
+    // on the way into the originTimestamp bytes.
+    (* keep *)logic [SEC_W-1:0] sec_ones;
+    logic [SEC_W-1:0] sec_carry;
+
+    always_comb begin
+      for (int half = 0; half < 2; half++) begin
+        for (int offset = 0; offset < SEC_LOW_W; offset++) begin
+          sec_ones[half*SEC_LOW_W+offset] = &(sec_r[half*SEC_LOW_W+:SEC_LOW_W] |
+                                             ~((SEC_LOW_W'(1) << offset) - 1'b1));
+        end
+      end
+    end
+
+    assign sec_carry = sec_ones & {{(SEC_W - SEC_LOW_W) {sec_high_r}}, {SEC_LOW_W{wrap_r}}};
+
+    assign o_tod_op  = '{sec: sec_r ^ sec_carry, nsec: wrap_r ? NSEC_W'(nsec_less) : nsec_sum};
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_ingress;
