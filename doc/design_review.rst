@@ -659,3 +659,106 @@ The levers below were measured and not kept.
    * - Operand complete at the sample, including the asymmetry and the sign of the action
      - On egress the messageType, and with it the sign and the asymmetry, can arrive about 19 cycles after
        the sample (UDP/IPv6 with extension headers), so only the hint joins the operand.
+
+Review of the held-source change
+================================
+
+The held-source change moves APB-written settings, the egress settings copies and the queue's holding
+registers from flip-flops into latch banks (agr_latch_bank), whose data must stay at the input through the
+cycle after the write. It gives the latch bank an optional reset value and adds one registered copy of the APB
+write data (wdata_held), which holds through that cycle because APB writes are at least two cycles apart.
+Before its RTL the note of the change was reviewed against the requirements and the specification alone,
+without the RTL, by one reviewer who had no part in it. The cases below were worked through the note cycle by
+cycle, and its flip-flop budget was recomputed from its own figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An egress or ingress frame gives o_ts_valid in cycle t, and the path changes its timestamp outputs in
+       t+1. A holding latch that opens in t+1 would store the outputs of t+1, so the queued entry would carry
+       another frame's sequenceId or time.
+     - Serious
+     - Only data that its writer holds went into latches: the time word and epoch of each egress hold, which
+       the path changes no earlier than two cycles after the valid, and the event holds, once agr_event has
+       one capture register per input. The egress tag and the receive copy of each mailbox stay flip-flops,
+       because the path can change them in the cycle after the valid (the data-hold check fired in the
+       line-rate queue tests when they were tried as latches).
+     - a_data_held on every holding latch in every simulation, top-level meet_queue_next, tsq_line_rate,
+       storage_mailbox_reset, formal-tsq-prove and formal-mailbox-prove
+   * - 2
+     - A commit in access cycle t and an egress frame sampled in t+1. Behind latches the latency reaches the
+       sample adders in half a cycle, and with the latency loaded a cycle later than the latched actions and
+       asymmetry the frame takes a mixture of the two sets.
+     - Serious
+     - The egress latency copies stay flip-flop banks, loaded at the GO edge. The actions and asymmetry are
+       latches that open in t+1, and a frame sampled in t+1 reads both the new latency and, through the
+       open latches, the new actions and asymmetry. Synthesis times the latch paths at half a cycle with
+       no exception. A first version loaded the latency a cycle late, and top-level meet_sample_commit
+       found the mixture.
+     - Top-level meet_sample_commit (sample from four cycles before to four after the GO access),
+       reset_rx1, make synth
+   * - 3
+     - PHC_SLEW_RATE is written while a slew runs. The rate feeds the remainder compare of every edge, so
+       behind a latch that opens in the next cycle its path has half a cycle, and a missed path would let
+       the time of day and the remainder take different amounts.
+     - Serious
+     - The rate enters the remainder difference as a third term, so it meets one carry chain, and synthesis
+       times that half-cycle path with no exception. In the write cycle the compare takes the written data.
+     - Top-level meet_slew_rate (rate writes 2 to 20 cycles after the SLEW and after each other, exact total
+       at the end), tb_agr_phc, make synth
+   * - 4
+     - The note gave reset values only to the banks of agr_regs. PHC_INCR_FRAC, PHC_SLEW_TOTAL,
+       PHC_SLEW_RATE, PPS_WIDTH and STROBE_PERIOD would keep their values through a core reset.
+     - Serious
+     - Every latch bank of a register with a reset value takes it while the reset is seen.
+     - Top-level meet_reset_values_use, meet_reset_first_access, storage_reset_values,
+       formal-latch_bank-reset, tb_agr_latch_bank
+   * - 5
+     - The note's assertion that the write word is stable in the cycle after a write fails on every write
+       of new data, because the word changes at the write edge itself.
+     - Minor
+     - The word is asserted stable at the edge that closes the latches, and equal to the written data.
+     - Assertions in agr_regs, agr_phc and agr_event, tb_agr_regs, tb_agr_phc
+   * - 6
+     - A hold waits, is granted in cycle g, and its source offers the next entry in g. The grant stage must
+       take the old entry at the edge that ends g, before the latches open.
+     - Minor
+     - The grant stage samples at that edge, and the next entry opens in the low phase after it. The path
+       from the holding latches into the grant stage is timed at half a cycle.
+     - tb_agr_tsq (refills with a changed stamp), formal-tsq-prove, top-level meet_queue_next
+   * - 7
+     - Levers with nothing to act on: the strobe target is one register for start and running target, the
+       PHC shadows are also loaded by CAPTURE, and the PPS count is a counter.
+     - Minor
+     - Struck. These stay flip-flops.
+     - make synth
+   * - 8
+     - With every lever taken the note ends at about 9,519 flip-flops. Without the path holds of row 1 and
+       with rows 2 and 3 fixed it ends above 10,000.
+     - Serious
+     - Further flip-flop levers were measured: the egress time-of-day operand as one nanosecond word (eight
+       flip-flops an egress path), the event capture per input with the event holds in latches, and the
+       egress time word and epoch in latches. The flip-flop target is met by a margin that the next
+       change can use up (section 10).
+     - make synth
+   * - 9
+     - The note does not say what the egress time-of-day operand lever changes. An operand derived after the
+       sample from the moving time would take a LOAD or STEP between the sample and the insert.
+     - Minor
+     - The operand stays the time of the sample cycle. Its upper bits and the carried second are formed in
+       the cycles after the sample from registers loaded at the sample.
+     - Top-level meet_step_insert (STEP and LOAD effect edges from one cycle before to 15 after the sample),
+       phc_step, arith_random_1 to 3
+   * - 10
+     - Only about 1,880 of the 3,384 cells needed are quantified in the note.
+     - Serious
+     - Every lever was measured by synthesis before it was adopted (section 10). The cell target is missed,
+       and the known-issues list gives the best figure.
+     - make synth

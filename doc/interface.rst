@@ -516,6 +516,8 @@ are listed below.
      - The remainder becomes PHC_SLEW_TOTAL × 2^32 (signed, 2^-32 ns). From edge E+1 each edge adds
        amount = sign(remainder) × min(abs(remainder), PHC_SLEW_RATE) to the time of day together with the
        increment and subtracts it from the remainder
+   * - Write PHC_SLEW_RATE
+     - The amount of edge E+1 and of every later edge is taken with the new rate, also while a slew runs
 
 F is the later of E+2 and the effect edge of the previous load or step plus 64. A load or step that arrives
 sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds as a 48-bit
@@ -839,7 +841,9 @@ Settings and commit
 
 Per-port settings are written into one shared shadow together with a port number (SET_PORT) and then
 committed. A commit writes the port's egress settings at once and copies its ingress part into the receive
-domain by a request and acknowledge handshake. The ingress part holds the ingress latency, the asymmetry, the
+domain by a request and acknowledge handshake. An egress frame whose sample cycle follows the access phase of
+the SET_COMMIT write uses the new egress settings, and a frame sampled in that access cycle or earlier uses the
+old ones. The ingress part holds the ingress latency, the asymmetry, the
 ingress actions and the follower settings of TF_GAIN, TF_LOCK_BOUND and TF_LOCK_COUNT (section 9.5.6). While
 a commit is in progress SET_COMMIT.BUSY is set and every write to the shadow, to the three follower registers
 or to SET_COMMIT is refused with PSLVERR.
@@ -893,7 +897,9 @@ The array has no reset. The pointer's first pass after a core reset writes every
 a row that the pass has not reached yet returns zero, so events are counted from the first cycle after the
 reset and a counter read needs no wait state.
 
-o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. Status bits are set by hardware events and cleared by
+o_irq is the OR of IRQ_STATUS bits under IRQ_ENABLE. An IRQ_ENABLE write is in use from the cycle after its
+access phase. The enable is held in a latch that opens in the second half of that cycle, so o_irq can change
+in the middle of it. Status bits are set by hardware events and cleared by
 writing one. A set event in the same cycle as a clearing write leaves the bit set.
 
 Event unit
@@ -1018,7 +1024,10 @@ at or near a core edge may be taken by either edge, and the bound holds for both
 E_{a+1} gives C in the new time scale together with the new epoch.
 
 Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
-carry the same time. Edges seen in cycles 1 and 2 after the core reset, numbered as for the time-of-day
+carry the same time. Each input has its own capture, which stays on o_capture_time and o_capture_epoch until
+that input's next capture, so the queue takes it in the cycle after the pulse. Two edges of one input that
+are seen less than two cycles apart break the level rule, and the entry of the first can then carry the time
+of the second. Edges seen in cycles 1 and 2 after the core reset, numbered as for the time-of-day
 clock, are ignored while the synchronizer fills. An EVENT_CTRL write takes effect for edges seen from the cycle after its access phase.
 
 Two-step queue

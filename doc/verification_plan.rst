@@ -157,6 +157,46 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
        in the first receive cycles after the copy
      - storage_commit_mailbox
      - action.ingress.queue
+   * - A shadow write in the access before GO, refused writes to the shadow, SET_COMMIT and the follower
+       registers after GO and while BUSY, and frames of both directions with the committed settings
+     - meet_shadow_commit, ports1.meet_shadow_commit, ports8.meet_shadow_commit
+     - action.DIR.asym
+   * - Egress frames sampled from four cycles before to four cycles after the GO access, old settings up to
+       the access cycle and new ones after it, never a mixture
+     - meet_sample_commit, ports1.meet_sample_commit, ports8.meet_sample_commit
+     - (none)
+   * - Every read-write register read in the first access after a core reset, a write in that access read
+       back in the next, a refused partial write in it, and GO in every core cycle around the end of a
+       receive reset
+     - meet_reset_first_access
+     - reset.core.access_first_cycle
+   * - The reset values of PHC_INCR_FRAC, PHC_SLEW_TOTAL, PHC_SLEW_RATE, PPS_WIDTH and STROBE_PERIOD in use
+       from the first access after a core reset
+     - meet_reset_values_use
+     - reset.core.access_first_cycle
+   * - Back-to-back write pairs of the settings shadow, the increment, slew and shadow time, PPS_WIDTH,
+       EVENT_CTRL, the strobe and the follower registers, each read back and used in the next cycles
+     - meet_write_pairs
+     - irq.event
+   * - PHC_SLEW_RATE written while a slew runs, 2 to 20 cycles after the SLEW and after each other, to
+       larger, smaller and zero rates, with the exact total at the end
+     - meet_slew_rate
+     - (none)
+   * - CAPTURE between and right before the reads of the PHC shadow, and event captures while earlier
+       entries wait in the queue
+     - meet_capture_read
+     - irq.event
+   * - Queued frames at the minimum gap on one path and on every path while TSQ_TAG reads pop entries, every
+       entry popped once in order or counted as dropped
+     - meet_queue_next, ports1.meet_queue_next, ports8.meet_queue_next
+     - queue.full, irq.tsq_push
+   * - Receive reset while the port's mailbox entry waits for its grant behind other ports
+     - meet_rx_reset_mailbox, ports1.meet_rx_reset_mailbox, ports8.meet_rx_reset_mailbox
+     - reset.rx.mid_traffic
+   * - STEP or LOAD effect edge between an egress sample and its insert or correction add, with the entry's
+       time and STEP bit
+     - meet_step_insert
+     - irq.tsq_push
 
 Cover points
 ============

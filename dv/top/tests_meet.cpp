@@ -1334,8 +1334,8 @@ void test_meet_step_insert(Bench& b) {
 // One egress frame per trial whose sample cycle lies from four cycles before to four cycles after
 // the access cycle of GO, with the old settings in force and the new ones in the shadow. Both sets
 // write correctionField of every type with another latency, asymmetry and action, so a frame edited
-// with a mixture matches neither. A sample up to the access cycle must use the old set and one from
-// the second cycle after it the new set; the cycle right after the access may show either.
+// with a mixture matches neither. A sample up to the access cycle must use the old set and a later
+// one the new set.
 void test_meet_sample_commit(Bench& b) {
   boot(b);
   auto frames = load_frames("l2_events");
@@ -1378,12 +1378,10 @@ void test_meet_sample_commit(Bench& b) {
         b.fail(what + ": frame sampled " + std::to_string(distance) + " cycles after the GO access matches " + names[mask]);
       } else if (distance <= 0 && mask != 1) {
         b.fail(what + ": frame sampled " + std::to_string(-distance) + " cycles before the end of the GO access uses the new set");
-      } else if (distance >= 2 && mask != 2) {
+      } else if (distance >= 1 && mask != 2) {
         b.fail(what + ": frame sampled " + std::to_string(distance) + " cycles after the GO access uses the old set");
       }
-      // the bench's own frame check follows the set that this frame showed in the open cycle
-      const bool late = distance == 1 && mask == 1;
-      b.settings_change(false, port, go_ps + (late ? static_cast<uint64_t>(CORE_PS) : 0), true, new_tx);
+      b.settings_change(false, port, go_ps, true, new_tx);
     }
   }
   for (const auto& entry : seen_by_offset) {
@@ -1391,10 +1389,6 @@ void test_meet_sample_commit(Bench& b) {
   }
   for (int distance = -4; distance <= 4; ++distance) {
     if (!seen_by_offset.count(distance)) b.fail("testbench: no frame sampled " + std::to_string(distance) + " cycles from the GO access");
-  }
-  const std::string& open = seen_by_offset[1];
-  if (open.find('o') != std::string::npos && open.find('n') != std::string::npos) {
-    std::printf("the cycle after the GO access showed both sets across trials\n");
   }
   b.read_counters();
 }
