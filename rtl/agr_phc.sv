@@ -527,12 +527,6 @@ module agr_phc
   assign wrap_sum = csa_sum(first_sum, first_carry, wrap_bias);
   assign wrap_carry = csa_carry(first_sum, first_carry, wrap_bias);
 
-  // final adders, the upper part for both carries out of the shared part
-  function automatic logic [UPPER_W-1:0] upper_add(
-      input logic [UPPER_W-1:0] a, input logic [UPPER_W-1:0] b, input logic carry_in);
-    return UPPER_W'(({a, carry_in} + {b, carry_in}) >> 1);
-  endfunction
-
   // The shared part is itself split in three, the middle and upper thirds
   // summed for both carries into them, so no carry runs through more than a
   // third of its bits. The split sums are kept as built, because synthesis
@@ -551,10 +545,6 @@ module agr_phc
   logic [SHARED_MID_W:0] shared_mid;
   logic [SHARED_W:0] shared_total;
   logic shared_carry;
-  (* keep *) logic [UPPER_W-1:0] keep_upper_plain;
-  (* keep *) logic [UPPER_W-1:0] keep_upper_carry;
-  (* keep *) logic [UPPER_W-1:0] wrap_upper_plain;
-  (* keep *) logic [UPPER_W-1:0] wrap_upper_carry;
 
   assign shared_low = {1'b0, keep_sum[SHARED_LOW_W-1:0]} + {1'b0, keep_carry[SHARED_LOW_W-1:0]};
   assign shared_mid_plain = {1'b0, keep_sum[SHARED_HIGH_LSB-1:SHARED_MID_LSB]} +
@@ -572,25 +562,71 @@ module agr_phc
     shared_low[SHARED_LOW_W-1:0]
   };
   assign shared_carry = shared_total[SHARED_W];
-  assign keep_upper_plain = upper_add(
-      keep_sum[SUM_W-1:SHARED_W], keep_carry[SUM_W-1:SHARED_W], 1'b0
+
+  // Upper adders
+  // The upper part is split at its half, and each half of the keep and wrap
+  // sums is formed for both carries in. The halves are kept as built, because
+  // otherwise synthesis rebuilds one 23-bit ripple behind the shared carry and
+  // the wrap selects wait for it.
+  localparam int UPPER_LOW_W = UPPER_W / 2;
+  localparam int UPPER_HIGH_W = UPPER_W - UPPER_LOW_W;
+  localparam int UPPER_HIGH_LSB = SHARED_W + UPPER_LOW_W;
+
+  function automatic logic [UPPER_LOW_W:0] upper_low_add(
+      input logic [UPPER_LOW_W-1:0] a, input logic [UPPER_LOW_W-1:0] b, input logic carry_in);
+    return (UPPER_LOW_W + 1)'(({1'b0, a, carry_in} + {1'b0, b, carry_in}) >> 1);
+  endfunction
+
+  function automatic logic [UPPER_HIGH_W-1:0] upper_high_add(
+      input logic [UPPER_HIGH_W-1:0] a, input logic [UPPER_HIGH_W-1:0] b, input logic carry_in);
+    return UPPER_HIGH_W'(({a, carry_in} + {b, carry_in}) >> 1);
+  endfunction
+
+  (* keep *) logic [UPPER_LOW_W:0] keep_low_plain;
+  (* keep *) logic [UPPER_LOW_W:0] keep_low_carry;
+  (* keep *) logic [UPPER_LOW_W:0] wrap_low_plain;
+  (* keep *) logic [UPPER_LOW_W:0] wrap_low_carry;
+  (* keep *) logic [UPPER_HIGH_W-1:0] keep_high_plain;
+  (* keep *) logic [UPPER_HIGH_W-1:0] keep_high_carry;
+  (* keep *) logic [UPPER_HIGH_W-1:0] wrap_high_plain;
+  (* keep *) logic [UPPER_HIGH_W-1:0] wrap_high_carry;
+  logic [UPPER_LOW_W:0] keep_low;
+  logic [UPPER_LOW_W:0] wrap_low;
+  logic [UPPER_HIGH_W-1:0] keep_high;
+  logic [UPPER_HIGH_W-1:0] wrap_high;
+
+  assign keep_low_plain = upper_low_add(
+      keep_sum[UPPER_HIGH_LSB-1:SHARED_W], keep_carry[UPPER_HIGH_LSB-1:SHARED_W], 1'b0
   );
-  assign keep_upper_carry = upper_add(
-      keep_sum[SUM_W-1:SHARED_W], keep_carry[SUM_W-1:SHARED_W], 1'b1
+  assign keep_low_carry = upper_low_add(
+      keep_sum[UPPER_HIGH_LSB-1:SHARED_W], keep_carry[UPPER_HIGH_LSB-1:SHARED_W], 1'b1
   );
-  assign wrap_upper_plain = upper_add(
-      wrap_sum[SUM_W-1:SHARED_W], wrap_carry[SUM_W-1:SHARED_W], 1'b0
+  assign wrap_low_plain = upper_low_add(
+      wrap_sum[UPPER_HIGH_LSB-1:SHARED_W], wrap_carry[UPPER_HIGH_LSB-1:SHARED_W], 1'b0
   );
-  assign wrap_upper_carry = upper_add(
-      wrap_sum[SUM_W-1:SHARED_W], wrap_carry[SUM_W-1:SHARED_W], 1'b1
+  assign wrap_low_carry = upper_low_add(
+      wrap_sum[UPPER_HIGH_LSB-1:SHARED_W], wrap_carry[UPPER_HIGH_LSB-1:SHARED_W], 1'b1
+  );
+  assign keep_high_plain = upper_high_add(
+      keep_sum[SUM_W-1:UPPER_HIGH_LSB], keep_carry[SUM_W-1:UPPER_HIGH_LSB], 1'b0
+  );
+  assign keep_high_carry = upper_high_add(
+      keep_sum[SUM_W-1:UPPER_HIGH_LSB], keep_carry[SUM_W-1:UPPER_HIGH_LSB], 1'b1
+  );
+  assign wrap_high_plain = upper_high_add(
+      wrap_sum[SUM_W-1:UPPER_HIGH_LSB], wrap_carry[SUM_W-1:UPPER_HIGH_LSB], 1'b0
+  );
+  assign wrap_high_carry = upper_high_add(
+      wrap_sum[SUM_W-1:UPPER_HIGH_LSB], wrap_carry[SUM_W-1:UPPER_HIGH_LSB], 1'b1
   );
 
-  assign sum_keep = {
-    shared_carry ? keep_upper_carry : keep_upper_plain, shared_total[SHARED_W-1:0]
-  };
-  assign sum_wrap = {
-    shared_carry ? wrap_upper_carry : wrap_upper_plain, shared_total[SHARED_W-1:0]
-  };
+  // selects, the shared carry first
+  assign keep_low = shared_carry ? keep_low_carry : keep_low_plain;
+  assign wrap_low = shared_carry ? wrap_low_carry : wrap_low_plain;
+  assign keep_high = keep_low[UPPER_LOW_W] ? keep_high_carry : keep_high_plain;
+  assign wrap_high = wrap_low[UPPER_LOW_W] ? wrap_high_carry : wrap_high_plain;
+  assign sum_keep = {keep_high, keep_low[UPPER_LOW_W-1:0], shared_total[SHARED_W-1:0]};
+  assign sum_wrap = {wrap_high, wrap_low[UPPER_LOW_W-1:0], shared_total[SHARED_W-1:0]};
   assign wrap_up = ~sum_wrap[SUM_W-1];
   assign wrap_down = sum_keep[SUM_W-1];
 
@@ -670,7 +706,10 @@ module agr_phc
   logic res_carry;
   logic [RES_PAD_W-1:0] res_high;
   logic [RES_PAD_W-1:0] res_high_nxt;
-  logic [RES_GROUPS-1:0] group_carry;
+  // The group carries are kept as built, because synthesis otherwise folds
+  // the low carry into the front of the bit masks and ripples it through the
+  // high bits.
+  (* keep *) logic [RES_GROUPS-1:0] group_carry;
 
   logic [RES_PAD_W-1:0] toggle_mask;
   logic [RES_GROUPS-1:0] below_ones;
@@ -841,6 +880,10 @@ module agr_phc
   assert property (wrap_down |-> &sum_keep[SUM_W-1:FRAC_W+BORROW_W]);
   a_borrow_fold :
   assert property (wrap_down |-> fire_fold_r);
+  a_keep_sum :
+  assert property (sum_keep == keep_sum + keep_carry);
+  a_wrap_sum :
+  assert property (sum_wrap == wrap_sum + wrap_carry);
 
   // residence counter
   a_res_step :
