@@ -398,7 +398,9 @@ module agr_phc
   logic mag_high_set;
   logic [SLEW_RATE_W-1:0] rate_next;
   logic [SLEW_LOW_W+1:0] low_after_rate;
-  logic covers_rate;
+  // The compare is kept as built, because synthesis otherwise merges it into
+  // a select with 32 loads, ahead of the select of the slew command.
+  (* keep *) logic covers_rate;
   logic [SLEW_RATE_W-1:0] amount;
   logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
