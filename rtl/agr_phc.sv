@@ -271,14 +271,19 @@ module agr_phc
   );
 
   // Shadow words take the time of day at a capture and the data at a write,
-  // which come from different words and never meet.
+  // which come from different words and never meet. The data is selected by
+  // the address alone, so the write strobe, which arrives late, drives only
+  // the bank enables and not the 30 to 32 selects of each word.
+  logic [REG_WORD_W-1:0] reg_word;
   logic [SEC_W-33:0] shadow_sec_high_nxt;
   logic [31:0] shadow_sec_low_nxt;
   nsec_t shadow_nsec_nxt;
 
-  assign shadow_sec_high_nxt = write_sec_hi ? i_reg.wdata[SEC_W-33:0] : tod_r.sec[SEC_W-1:32];
-  assign shadow_sec_low_nxt = write_sec_lo ? i_reg.wdata : tod_r.sec[31:0];
-  assign shadow_nsec_nxt = write_nsec ? i_reg.wdata[NSEC_W-1:0] : tod_r.nsec;
+  assign reg_word = i_reg.addr[REG_WORD_W+1:2];
+  assign shadow_sec_high_nxt = (reg_word == REG_SEC_HI) ? i_reg.wdata[SEC_W-33:0]
+      : tod_r.sec[SEC_W-1:32];
+  assign shadow_sec_low_nxt = (reg_word == REG_SEC_LO) ? i_reg.wdata : tod_r.sec[31:0];
+  assign shadow_nsec_nxt = (reg_word == REG_NSEC) ? i_reg.wdata[NSEC_W-1:0] : tod_r.nsec;
 
   agr_bank #(
       .WIDTH(SEC_W - 32),
