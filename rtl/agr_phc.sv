@@ -399,6 +399,9 @@ module agr_phc
   logic [SLEW_LOW_W:0] mag_low_left;
   logic mag_borrow;
   logic [SLEW_HIGH_W-1:0] mag_high_left;
+  // The decremented high half is kept as built, because synthesis otherwise
+  // ripples the low borrow through the decrement.
+  (* keep *) logic [SLEW_HIGH_W-1:0] mag_high_less;
   logic [SLEW_MAG_W-1:0] mag_left;
   logic mag_high_set;
   logic [SLEW_RATE_W-1:0] rate_next;
@@ -441,7 +444,8 @@ module agr_phc
   assign mag_high = slew_mag_r[SLEW_MAG_W-1:SLEW_LOW_W];
   assign mag_low_left = {1'b0, mag_low} - {2'b00, slew_delta_r};
   assign mag_borrow = mag_low_left[SLEW_LOW_W];
-  assign mag_high_left = (mag_borrow & ~slew_extra_r) ? mag_high - 1'b1 : mag_high;
+  assign mag_high_less = mag_high - 1'b1;
+  assign mag_high_left = (mag_borrow & ~slew_extra_r) ? mag_high_less : mag_high;
   assign mag_left = {mag_high_left, mag_low_left[SLEW_LOW_W-1:0]};
   assign mag_high_set = (mag_high != '0) | slew_extra_r;
 
