@@ -270,17 +270,14 @@ module agr_tscalc
     // takes L + 1/2 ns at the sample and H in the next cycle, which leaves the
     // rounded nanoseconds in its upper bits. The adds cover the lower 32 bits
     // only, and the upper bits take each carry out a cycle later. The wrap at
-    // 10^9 is decided with the last carry and applied on the way out, with
-    // the second it carries.
+    // 10^9 is decided with the last carry. The nanoseconds wrap on the way
+    // out, and the second register takes its carry at the same edge.
     localparam int TIME_W = NSEC_W + FRAC_HI_W;
     localparam int TIME_LOW_W = HINT_W;
     localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
     // below 2^17 once wrapped, since the carry in is at most 65,793 ns
     localparam int WRAP_W = 17;
     localparam logic [WRAP_W-1:0] WRAP_LESS = WRAP_W'(-(NSEC_W + 1)'(NSEC_PER_SEC));
-    // the carried second is added in two halves, the upper one's carry in
-    // decided with the wrap
-    localparam int SEC_LOW_W = SEC_W / 2;
     localparam nsec_t NSEC_CARRIED = NSEC_PER_SEC - (NSEC_W'(1) << (TIME_LOW_W - FRAC_HI_W));
 
     logic  [     TIME_W-1:0] time_r;
@@ -293,8 +290,6 @@ module agr_tscalc
     sec_t                    sec_r;
     nsec_t                   nsec_sum;
     logic                    wrap_next;
-    logic                    sec_high_next;
-    logic                    sec_high_r;
     logic                    wrap_r;
     logic  [     WRAP_W-1:0] nsec_less;
 
@@ -319,16 +314,15 @@ module agr_tscalc
     assign nsec_sum = time_r[TIME_W-1-:NSEC_W];
     assign wrap_next = acc_step_r && !i_sample &&
         (time_carry_r ? nsec_sum >= NSEC_CARRIED : nsec_sum >= NSEC_PER_SEC);
-    assign sec_high_next = wrap_next && &sec_r[SEC_LOW_W-1:0];
 
     agr_bank #(
-        .WIDTH(TIME_HIGH_W + 2)
+        .WIDTH(TIME_HIGH_W + 1)
     ) u_time_high_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_sample || hint_take || acc_step_r),
-        .i_d    ({sec_high_next, wrap_next, time_high_next}),
-        .o_q    ({sec_high_r, wrap_r, time_r[TIME_W-1-:TIME_HIGH_W]})
+        .i_d    ({wrap_next, time_high_next}),
+        .o_q    ({wrap_r, time_r[TIME_W-1-:TIME_HIGH_W]})
     );
 
     agr_bank #(
@@ -336,34 +330,14 @@ module agr_tscalc
     ) u_sec_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_en   (i_sample),
-        .i_d    (i_tod.sec),
+        .i_en   (i_sample || wrap_next),
+        .i_d    (i_sample ? i_tod.sec : sec_r + 1'b1),
         .o_q    (sec_r)
     );
 
     assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
 
-    // Carried second
-    // A bit takes the carry where every lower bit of its half is set. The
-    // masks depend on the seconds alone, which hold from the sample, so only
-    // the last gate of each bit waits for the carry. They are kept as built,
-    // because synthesis otherwise ran the carry through a chain of 14 gates
-    // on the way into the originTimestamp bytes.
-    (* keep *)logic [SEC_W-1:0] sec_ones;
-    logic [SEC_W-1:0] sec_carry;
-
-    always_comb begin
-      for (int half = 0; half < 2; half++) begin
-        for (int offset = 0; offset < SEC_LOW_W; offset++) begin
-          sec_ones[half*SEC_LOW_W+offset] = &(sec_r[half*SEC_LOW_W+:SEC_LOW_W] |
-                                             ~((SEC_LOW_W'(1) << offset) - 1'b1));
-        end
-      end
-    end
-
-    assign sec_carry = sec_ones & {{(SEC_W - SEC_LOW_W) {sec_high_r}}, {SEC_LOW_W{wrap_r}}};
-
-    assign o_tod_op  = '{sec: sec_r ^ sec_carry, nsec: wrap_r ? NSEC_W'(nsec_less) : nsec_sum};
+    assign o_tod_op  = '{sec: sec_r, nsec: wrap_r ? NSEC_W'(nsec_less) : nsec_sum};
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_ingress;
