@@ -448,7 +448,9 @@ module agr_fcs
     else if (early_differs) differed_r <= 1'b1;
   end
 
-  assert property (early_differs |-> !edited);
+  // In a start word the early copy reaches only the register, which the next
+  // cycle clears.
+  assert property (early_differs && !i_sof |-> !edited);
   assert property (!i_sof |-> fold_early == fold);
   assert property (differed_r |-> i_edit_mask == '0);
   assert property ((i_fold_lanes & ~i_edit_mask) == '0);

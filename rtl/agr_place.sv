@@ -89,16 +89,16 @@ module agr_place
   // ==========================================================================
   // Leaving frame
   // ==========================================================================
-  frame_desc_t lead_desc;
-  logic        lead_long;
-  logic        desc_csum_lead;
-  logic        corr_en;
-  logic        insert_en;
-  logic        edit_en;
-  logic        class_udp;
-  logic        class_ipv6;
-  logic        csum_lead;
-  logic  [2:0] csum_lane;
+  frame_desc_t       lead_desc;
+  logic              lead_long;
+  logic              desc_csum_lead;
+  logic              corr_en;
+  logic              insert_en;
+  logic              edit_en;
+  logic              class_udp;
+  logic              class_ipv6;
+  logic              csum_lead;
+  logic        [2:0] csum_lane;
 
   assign lead_desc      = i_desc;
   assign lead_long      = i_long;
@@ -182,25 +182,26 @@ module agr_place
   // The distance from the next word to the checksum word serves all three
   // checksum positions. The second checksum byte is a word later when the
   // first sits in lane 7.
-  widx_t           csum_word;
-  logic      [2:0] csum_off_lane;
-  logic [WIDX_W:0] csum_ahead;
+  widx_t            csum_word;
+  logic  [     2:0] csum_off_lane;
+  logic  [WIDX_W:0] csum_ahead;
 
   assign csum_word     = lead_desc.csum_off[LOFF_W-1:3];
   assign csum_off_lane = lead_desc.csum_off[2:0];
   assign csum_ahead    = {1'b0, csum_word} + {1'b1, ~i_out_widx};
 
   always_ff @(posedge i_clk) begin
-    upper_r          <= hdr_upper;
-    at_check_r       <= step && (rel_word == check_word - 1'b1);
-    at_corr_r        <= step && (rel_word == corr_word - 1'b1);
-    at_corr_next_r   <= step && (rel_word == corr_word);
-    at_corr_ahead_r  <= step && (rel_word == field_word(1'b0, PTP_CORR) - widx_t'(2));
-    at_origin_r      <= step && (rel_word == origin_word - 1'b1);
+    upper_r <= hdr_upper;
+    at_check_r <= step && (rel_word == check_word - 1'b1);
+    at_corr_r <= step && (rel_word == corr_word - 1'b1);
+    at_corr_next_r <= step && (rel_word == corr_word);
+    at_corr_ahead_r <= step && (rel_word == field_word(1'b0, PTP_CORR) - widx_t'(2));
+    at_origin_r <= step && (rel_word == origin_word - 1'b1);
     at_origin_next_r <= step && (rel_word == origin_word);
-    at_udp_add_r     <= step &&
-        (rel_word == field_word(hdr_upper, CORR_LAST) - widx_t'(LINE_STAGES + 1));
-    at_csum_r        <= step && (csum_ahead[WIDX_W-1:0] == '0);
+    at_udp_add_r <= step && (rel_word == field_word(
+        hdr_upper, CORR_LAST
+    ) - widx_t'(LINE_STAGES + 1));
+    at_csum_r <= step && (csum_ahead[WIDX_W-1:0] == '0);
     at_csum_second_r <= step && (csum_ahead[WIDX_W-1:0] == ((csum_off_lane == '1) ? '1 : '0));
     if (i_out_sof) begin
       below_csum_r <= 1'b1;
@@ -243,6 +244,7 @@ module agr_place
   logic    stop_r;
   logic    stop_now;
   logic    stopped_long;
+  logic    stopped_field;
   logic    stopped_short;
   logic    stopped;
   logic    head_pass_r;
@@ -280,33 +282,48 @@ module agr_place
   assign window_next = {i_line[1].ctrl, word_r2.ctrl, i_line[3].ctrl, word_r4.ctrl};
 
   always_ff @(posedge i_clk) begin
-    head_ok_r    <= (window_next & head_span(desc_csum_lead, field_lane(hdr_upper, PTP_FLAGS))) == '0;
-    corr_ok_r    <= (window_next & span_mask(
-        qpos_t'(field_lane(hdr_upper, PTP_CORR)),
-        qpos_t'(field_lane(hdr_upper, PTP_CORR)) + CORR_SPAN
+    head_ok_r <= (window_next & head_span(desc_csum_lead, field_lane(hdr_upper, PTP_FLAGS))) == '0;
+    corr_ok_r <= (window_next & span_mask(
+        qpos_t'(field_lane(
+            hdr_upper, PTP_CORR
+        )),
+        qpos_t'(field_lane(
+            hdr_upper, PTP_CORR)) + CORR_SPAN
     )) == '0;
-    origin_ok_r  <= (window_next & span_mask(
-        qpos_t'(field_lane(hdr_upper, PTP_ORIGIN)),
-        qpos_t'(field_lane(hdr_upper, PTP_ORIGIN)) + ORIGIN_SPAN
+    origin_ok_r <= (window_next & span_mask(
+        qpos_t'(field_lane(
+            hdr_upper, PTP_ORIGIN
+        )),
+        qpos_t'(field_lane(
+            hdr_upper, PTP_ORIGIN)) + ORIGIN_SPAN
     )) == '0;
     trailer_ok_r <= (window_next & span_mask(
         qpos_t'(lead_desc.csum_off[2:0]), qpos_t'(lead_desc.csum_off[2:0]) + TRAILER_SPAN
     )) == '0;
   end
 
-  assign at_check = i_out_data && at_check_r;
-  assign at_corr = i_out_data && at_corr_r;
-  assign at_corr_next = i_out_data && at_corr_next_r;
-  assign at_origin = i_out_data && at_origin_r;
-  assign at_origin_next = i_out_data && at_origin_next_r;
-  assign at_trailer = i_out_data && at_csum_r;
+  // The places read the open flag instead of the data flag, to keep the
+  // start decode of R5 off the checks, the new bytes and the FCS delta. They
+  // differ only in a start word, where the lane masks and the status outputs
+  // take the start last, and the early copy reaches only the FCS register,
+  // which the next cycle clears.
+  logic live;
+
+  assign live = !i_out_sof;
+
+  assign at_check = i_open && at_check_r;
+  assign at_corr = i_open && at_corr_r;
+  assign at_corr_next = i_open && at_corr_next_r;
+  assign at_origin = i_open && at_origin_r;
+  assign at_origin_next = i_open && at_origin_next_r;
+  assign at_trailer = i_open && at_csum_r;
 
   // The checks below assume frame byte 63 has entered. That can first be
   // known from the word entering in this cycle, so the assumption is
   // resolved last, on the stop state, the passes and the edit masks, to keep
   // the input word off the long checks.
-  assign head_ok   = head_ok_r;
-  assign corr_ok   = corr_ok_r;
+  assign head_ok = head_ok_r;
+  assign corr_ok = corr_ok_r;
   assign origin_ok = origin_ok_r;
 
   assign head_fail = !stop_r && head_en && at_check && !head_pass_r && !head_ok;
@@ -323,6 +340,12 @@ module agr_place
 
   assign stop_now = head_fail || corr_fail || origin_fail || trailer_fail;
   assign stopped_long = stop_r || stop_now;
+
+  // The checksum write leaves out the short trailer, which meets only words
+  // ahead of the checksum word, where no checksum byte is placed. That keeps
+  // the terminate decode of R5 off the new bytes.
+  assign stopped_field = stop_r || head_fail || corr_fail || origin_fail ||
+      (!stop_r && edit_en && class_ipv6 && at_trailer && !trailer_ok);
 
   // Before byte 63 has entered, no field has passed and every check met fails.
   assign stopped_short = stop_r || (head_en && at_check && !head_pass_r) ||
@@ -360,7 +383,7 @@ module agr_place
   assign compute_l2_ahead = corr_en && !class_udp && !upper_r && !stop_r && !i_superseded &&
       i_out_data && at_corr_ahead_r;
 
-  assign o_corr_load = compute_l2 || compute_l2_ahead || compute_udp;
+  assign o_corr_load = (live && compute_l2) || compute_l2_ahead || compute_udp;
 
   // ==========================================================================
   // Placement
@@ -377,41 +400,41 @@ module agr_place
   localparam int FLAGS_LANE_LOW = (PTP_LANE_LOW + PTP_FLAGS) % LANES;
   localparam int FLAGS_LANE_HIGH = (PTP_LANE_HIGH + PTP_FLAGS) % LANES;
 
-  logic   [  DATA_W-1:0] corr_source;
-  logic   [  DATA_W-1:0] direct_source;
-  lanes_t                direct_mask;
-  lanes_t                new_lanes;
-  logic   [ORIGIN_W-1:0] origin_value;
-  logic                  place_corr;
-  logic                  place_corr_next;
-  logic                  place_flags;
-  logic                  place_origin;
-  logic                  place_origin_next;
-  logic                  place_csum;
-  logic                  csum_first_here;
-  logic                  csum_second_here;
-  logic   [1:0][1:0]     corr_pick;
-  logic   [1:0][1:0]     origin_pick;
-  logic   [1:0]          flags_pick;
-  lanes_t                corr_mask;
-  lanes_t                origin_mask;
-  lanes_t                flags_mask;
-  lanes_t                taken;
-  lanes_t                csum_mask;
-  lanes_t                keep;
-  lanes_t                keep_flags;
-  lanes_t                hold;
-  lanes_t                hold_flags;
-  logic   [  DATA_W-1:0] keep_bits;
-  logic   [  DATA_W-1:0] hold_bits;
-  logic   [  DATA_W-1:0] new_bits;
-  logic   [  BYTE_W-1:0] csum_even;
-  logic   [  BYTE_W-1:0] csum_odd;
-  (* keep *)logic [DATA_W-1:0] near_bytes;
-  (* keep *)logic [DATA_W-1:0] origin_bytes;
-  lanes_t                field_mask;
-  lanes_t                edit_lanes;
-  lanes_t                direct_lanes;
+  logic   [  DATA_W-1:0]      corr_source;
+  logic   [  DATA_W-1:0]      direct_source;
+  lanes_t                     direct_mask;
+  lanes_t                     new_lanes;
+  logic   [ORIGIN_W-1:0]      origin_value;
+  logic                       place_corr;
+  logic                       place_corr_next;
+  logic                       place_flags;
+  logic                       place_origin;
+  logic                       place_origin_next;
+  logic                       place_csum;
+  logic                       csum_first_here;
+  logic                       csum_second_here;
+  (* keep *)logic   [         1:0][1:0] corr_pick;
+  (* keep *)logic   [         1:0][1:0] origin_pick;
+  logic   [         1:0]      flags_pick;
+  lanes_t                     corr_mask;
+  lanes_t                     origin_mask;
+  lanes_t                     flags_mask;
+  lanes_t                     taken;
+  lanes_t                     csum_mask;
+  lanes_t                     keep;
+  lanes_t                     keep_flags;
+  lanes_t                     hold;
+  lanes_t                     hold_flags;
+  logic   [  DATA_W-1:0]      keep_bits;
+  logic   [  DATA_W-1:0]      hold_bits;
+  logic   [  DATA_W-1:0]      new_bits;
+  logic   [  BYTE_W-1:0]      csum_even;
+  logic   [  BYTE_W-1:0]      csum_odd;
+  (* keep *)logic   [  DATA_W-1:0]      near_bytes;
+  (* keep *)logic   [  DATA_W-1:0]      origin_bytes;
+  lanes_t                     field_mask;
+  lanes_t                     edit_lanes;
+  lanes_t                     direct_lanes;
 
   assign corr_source = swap_bytes(i_corr_held);
   assign origin_value = {i_tod_op.sec, 2'b00, i_tod_op.nsec};
@@ -419,7 +442,10 @@ module agr_place
   // The places below take frame byte 63 as entered. Without it no field is
   // placed (no field has passed), so the input word joins at the lane masks
   // last, to keep it off the checks and the new bytes.
-  assign place_corr = corr_en && corr_go && at_corr && (compute_l2_long || corr_loaded_r);
+  // An L2 field in lane 6 is placed as it is added. With the other terms of
+  // the place, that add reduces to the class and the header lane, which
+  // keeps the pass chain off this select a second time.
+  assign place_corr = corr_en && corr_go && at_corr && (corr_loaded_r || (!class_udp && upper_r));
   assign place_corr_next = corr_en && !stop_r && at_corr_next && corr_loaded_r &&
       (csum_lead ? head_pass_r : corr_pass_r);
   // flagField leaves in the first correctionField word
@@ -427,9 +453,9 @@ module agr_place
   assign place_origin = insert_en && origin_pass && at_origin;
   assign place_origin_next = insert_en && !stop_r && origin_pass_r && at_origin_next;
 
-  assign csum_first_here = i_out_data && at_csum_r;
-  assign csum_second_here = i_out_data && at_csum_second_r;
-  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped_long);
+  assign csum_first_here = i_open && at_csum_r;
+  assign csum_second_here = i_open && at_csum_second_r;
+  assign place_csum = i_csum_write && edit_en && (csum_lead ? head_pass : !stopped_field);
 
   // field word and header lane, [word][upper]
   assign corr_pick[0] = {place_corr && upper_r, place_corr && !upper_r};
@@ -449,7 +475,7 @@ module agr_place
           int corr_index;
           int origin_index;
 
-          corr_index = LANES * word + lane - (upper != 0 ? CORR_LANE_HIGH : CORR_LANE_LOW);
+          corr_index   = LANES * word + lane - (upper != 0 ? CORR_LANE_HIGH : CORR_LANE_LOW);
           origin_index = LANES * word + lane - (upper != 0 ? ORIGIN_LANE_HIGH : ORIGIN_LANE_LOW);
           if (corr_index >= 0 && corr_index < PTP_CORR_BYTES) begin
             corr_mask[lane] = corr_mask[lane] | corr_pick[word][upper];
@@ -487,8 +513,8 @@ module agr_place
     csum_mask = place_csum ? (csum_mask & ~word_r5.ctrl) : '0;
   end
 
-  assign csum_even = csum_lane[0] ? i_csum_value[7:0] : i_csum_value[15:8];
-  assign csum_odd  = csum_lane[0] ? i_csum_value[15:8] : i_csum_value[7:0];
+  assign csum_even  = csum_lane[0] ? i_csum_value[7:0] : i_csum_value[15:8];
+  assign csum_odd   = csum_lane[0] ? i_csum_value[15:8] : i_csum_value[7:0];
 
   // The flagField lane keeps its old byte but twoStepFlag. The edit word
   // holds the old byte wherever the new one is not placed.
@@ -522,7 +548,7 @@ module agr_place
     end
     direct_lanes = compute_l2_long ? direct_lanes : '0;
   end
-  assign direct_mask = lead_long ? direct_lanes : '0;
+  assign direct_mask = (lead_long && live) ? direct_lanes : '0;
 
   // R6 takes the masked lanes only, so the others carry the remaining bytes
   assign o_direct = {direct_source[0+:DIRECT_HIGH_W], direct_source[DATA_W-1:DIRECT_HIGH_W]};
@@ -531,15 +557,15 @@ module agr_place
   assign field_mask = taken | csum_mask;
 
   // the direct lanes keep their old bytes here and reach R6 behind the FCS unit
-  assign edit_lanes  = field_mask & ~direct_lanes;
-  assign o_edit_mask = i_long_lanes & field_mask;
-  assign new_lanes   = i_long_lanes & edit_lanes;
+  assign edit_lanes = field_mask & ~direct_lanes;
+  assign o_edit_mask = i_long_lanes & field_mask & {LANES{live}};
+  assign new_lanes = i_long_lanes & edit_lanes & {LANES{live}};
 
   // Early copy for the FCS word, from the registered part of the byte-63
   // decision only. It differs from the edit word only before byte 63 has
   // entered, and no FCS word is in R5 then.
-  assign o_fold_data  = near_bytes | origin_bytes | (word_r5.data & keep_bits);
-  assign o_fold_lanes = i_long_base ? edit_lanes : '0;
+  assign o_fold_data = near_bytes | origin_bytes | (word_r5.data & keep_bits);
+  assign o_fold_lanes = (i_long_base && live) ? edit_lanes : '0;
 
   always_comb begin
     o_edit = word_r5;
@@ -562,12 +588,12 @@ module agr_place
   lanes_t origin_old_lanes;
 
   assign wrote_now = wrote_r || (o_edit_mask != '0);
-  assign corr_done_now = corr_done_r || place_corr_next;
-  assign insert_done_now = insert_done_r || place_origin_next;
+  assign corr_done_now = corr_done_r || (live && place_corr_next);
+  assign insert_done_now = insert_done_r || (live && place_origin_next);
 
   // UDP/IPv4 insertion takes the old originTimestamp as zero in the checksum
   assign ipv4_insert = class_udp && !class_ipv6;
-  assign origin_old_lanes = lead_long ? origin_mask : '0;
+  assign origin_old_lanes = (lead_long && live) ? origin_mask : '0;
 
   always_comb begin
     origin_old_nonzero = 1'b0;
@@ -611,21 +637,21 @@ module agr_place
     if (!i_rst_n) begin
       origin_pulse_r <= 1'b0;
     end else begin
-      origin_pulse_r <= insert_en && place_origin_next && origin_nonzero_now;
+      origin_pulse_r <= live && insert_en && place_origin_next && origin_nonzero_now;
     end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign o_stopped        = stopped;
+  assign o_stopped        = live ? stopped : stop_r;
   assign o_wrote          = wrote_now;
   assign o_corr_done      = corr_done_now;
   assign o_insert_done    = insert_done_now;
   assign o_origin_nonzero = origin_nonzero_now;
   assign o_origin_pulse   = origin_pulse_r;
-  assign o_corr_write     = (lead_long && place_corr) || place_corr_next;
-  assign o_cancel         = stopped_long;
+  assign o_corr_write     = live && ((lead_long && place_corr) || place_corr_next);
+  assign o_cancel         = stopped_field;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
@@ -728,6 +754,14 @@ module agr_place
   a_csum_position :
   assert property (edit_en && i_out_data && !first_word && (i_out_widx != '1) |->
                    at_csum_r == (i_out_widx == lead_desc.csum_off[LOFF_W-1:3]));
+
+  // the short trailer never meets a checksum byte
+  a_short_trailer :
+  assert property (trailer_short |-> !csum_first_here && !csum_second_here);
+
+  // the open flag is the data flag outside a start word
+  a_open_data :
+  assert property (i_out_data == (i_open && !i_out_sof));
 
   // a frame without an edit, a lost one among them, is never written
   a_idle_unedited :
