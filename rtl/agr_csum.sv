@@ -234,7 +234,7 @@ module agr_csum
   // lane is taken byte-swapped, since its bytes lie in two slots. A trailer
   // right behind the message shares the last originTimestamp word, and both
   // are then taken in one step.
-  lanes_t old_bytes;
+  (* keep *) lanes_t old_bytes;
   word_t [SLOTS-1:0] old_line;
 
   always_comb begin
@@ -327,6 +327,13 @@ module agr_csum
     if (field_pick && origin_on) sum_term = sum_term | origin_words[4];
   end
 
+  // The slot of the first originTimestamp word is picked once and kept, so
+  // the header lane drives two gates here rather than one for every bit. The
+  // editor's field selects read the same register late in the cycle.
+  (* keep *) logic [1:0] origin_slots;
+
+  assign origin_slots = {field_pick && origin_on && !upper_r, field_pick && origin_on && upper_r};
+
   always_comb begin
     terms = old_line;
     if (fold) begin
@@ -338,10 +345,8 @@ module agr_csum
       terms[1] = terms[1] | asym_low;
       terms[3] = terms[3] | asym_high;
     end
-    if (field_pick && origin_on) begin
-      if (upper_r) terms[0] = terms[0] | origin_words[3];
-      else terms[2] = terms[2] | origin_words[3];
-    end
+    if (origin_slots[0]) terms[0] = terms[0] | origin_words[3];
+    if (origin_slots[1]) terms[2] = terms[2] | origin_words[3];
     if (new_step_r) begin
       if (origin_on) begin
         terms[0] = terms[0] | origin_words[2];
