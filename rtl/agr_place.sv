@@ -759,6 +759,11 @@ module agr_place
   a_short_trailer :
   assert property (trailer_short |-> !csum_first_here && !csum_second_here);
 
+  // the lane-6 add met in the place is the class and the header lane
+  a_corr_place :
+  assert property (place_corr ==
+                   (corr_en && corr_go && at_corr && (compute_l2_long || corr_loaded_r)));
+
   // the open flag is the data flag outside a start word
   a_open_data :
   assert property (i_out_data == (i_open && !i_out_sof));
