@@ -762,3 +762,107 @@ cycle, and its flip-flop budget was recomputed from its own figures.
      - Every lever was measured by synthesis before it was adopted (section 10). The cell target is missed,
        and the known-issues list gives the best figure.
      - make synth
+
+Figures of the held-source change
+=================================
+
+Each lever was measured by synthesis on its own branch before it was merged, in make synth (default build)
+unless the row names make synth-path. Synthesis draws every block anew when any block changes, so blocks
+that a lever did not touch move by up to about 100 cells between runs, and the eight paths by up to about
+200.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Lever
+     - Block
+     - Before
+     - After
+   * - Settings shadow, IRQ_ENABLE and the follower registers in latch banks with reset values, fed by the
+       registered write word
+     - agr_regs
+     - 2,388 cells, 645 flip-flops
+     - 2,402 cells, 521 flip-flops (28 of them the write word)
+   * - Egress actions and asymmetry of each port in latch banks, latency in flip-flops
+     - agr_regs
+     - 2,402 cells, 521 flip-flops
+     - 2,404 cells, 354 flip-flops
+   * - Increment stage, slew total and slew rate in latch banks
+     - agr_phc
+     - 3,359 cells, 655 flip-flops
+     - 3,367 cells, 566 flip-flops
+   * - Strobe period and PPS width in latch banks, PPS count loaded with the width
+     - agr_event
+     - 1,150 cells, 186 flip-flops
+     - 1,205 cells, 142 flip-flops
+   * - Egress time word and epoch of each hold in a latch bank
+     - agr_tsq
+     - 4,761 cells, 596 flip-flops
+     - 4,770 cells, 464 flip-flops
+   * - One capture register per event input, event holds in latch banks
+     - agr_event and agr_tsq
+     - 1,195 and 4,827 cells, 142 and 464 flip-flops
+     - 1,219 and 4,846 cells, 176 and 398 flip-flops
+   * - Error and filter of the follower held inverted, last proportional shift merged with the reset-gain
+       select
+     - agr_tfollow (four)
+     - 4,102 cells, 624 flip-flops
+     - 3,977 cells, 624 flip-flops
+   * - Egress time-of-day operand as one word of nanoseconds and upper fraction, wrap decided with the last
+       carry, operand steps sharing one increment of the high half
+     - agr_tscalc (make synth-path)
+     - 1,191 cells, 171 flip-flops
+     - 1,027 cells, 165 flip-flops
+   * - Shared-term tables for the one- and two-byte CRC advances, rotation in two steps, frame end decoded
+       a word ahead
+     - agr_fcs (make synth-path)
+     - 1,172 cells, 36 flip-flops
+     - 1,111 cells, 37 flip-flops
+   * - Field places from the open flag with the start joined last, seconds taking their carry at the wrap
+       edge, kept selects in agr_place and agr_csum
+     - agr_path (eight)
+     - 45,245 cells, 7,237 flip-flops
+     - 44,854 cells, 7,233 flip-flops
+   * - Upper time-of-day sum in carry-select halves, kept slew compare and remainder half
+     - agr_phc
+     - 3,277 cells
+     - 3,297 cells
+
+The final run of make synth gives 62,508 cells, 9,970 flip-flops and 3,766 latches, against 63,384 cells,
+10,577 flip-flops and 3,073 latches before the change. The levers below were measured and not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lever
+     - Reason
+   * - Egress latency copies in latches
+     - The path's sample adders then start at the opening edge with half a cycle. Synthesis upsized the
+       egress paths by about 24 µm² against 10 µm² saved in agr_regs, and the latch path missed by 11.8 ps
+       in one draw.
+   * - PHC increment in latches
+     - The time-of-day sum reads it every cycle and missed the clock by 38.9 ps from the latch.
+   * - Receive copy of the ingress latency and follower gains in latches (agr_rxcfg)
+     - Measured again: the latency into the ingress sample missed by 38 ps and the gain shifts into the
+       follower by 64 ps.
+   * - Egress tag of the queue holds and the receive copy of each mailbox in latches
+     - The path changes the descriptor, and on ingress every timestamp output, in the cycle after the valid,
+       and a_data_held fired in the line-rate queue tests.
+   * - EVENT_CTRL in a latch bank
+     - Six more cells for three flip-flops.
+   * - Correction add in 16-bit carry-select blocks, ingress operand without carry-select
+     - Each saved cells in the path alone (about 39 and 66 a path) and missed the clock in the merged
+       build, by 23 ps into R6 and by 76 ps into the ingress operand.
+   * - Storage of the follower's integral, count, slip, lock or time inverted, one shared count decrementer
+     - Each made the follower larger.
+   * - Time of day, shadows or slew remainder of agr_phc held inverted
+     - Each made agr_phc larger.
+   * - Delay-line stages in other polarities, parser, checksum or CRC registers held inverted
+     - R1 to R6 already alternate so that no stage needs an inverting copy. The other changes made the paths
+       larger, the CRC register by 589 cells over the eight paths.
+   * - Synthesis at higher effort, with the area goal or with several tries
+     - Higher effort kept the build of the default effort, and the area goal gave the same netlist. Four
+       tries gave 190 fewer cells by choosing among draws with a changed timing slack, which is no lever of
+       the design.

@@ -1195,19 +1195,22 @@ fan-out. The storage is the latch array of the register-file wrapper, 32 entries
      - Value
      - Make target
    * - agr_tsq alone
-     - 4,733 cells, 596 flip-flops, 2,055 latches, worst slack −7.9 ps (TSQ_DROPS from i_rx_valid)
+     - 4,793 cells, 398 flip-flops, 2,263 latches, worst slack 0 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 4,761 cells, 596 flip-flops, 2,055 latches
+     - 4,806 cells, 398 flip-flops, 2,263 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
      - 748 cells, 312 flip-flops, 248 latches
      - make synth
 
-Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 596 flip-flops:
-the egress and event holding registers (308), the grant and intake stages (131), the write register of the
-array (69), the pending flags, push and refusal flags, pointers and count (24), and TSQ_DROPS and TSQ_TIME
-(64). The holding registers and TSQ_TIME are clock-gated banks, whose clock gates are the other 7 latches.
+Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 398 flip-flops:
+the egress tags and the enables of the six stamp latch banks (110), the grant and intake stages (131), the
+write register of the array (69), the pending, push and refusal flags, pointers and count (24), and TSQ_DROPS
+and TSQ_TIME (64). The time word and epoch of each egress port and of each event input are held in a latch
+bank (204 latches), written in the cycle after the valid while the source holds them. The egress tags stay a
+clock-gated register bank, because the path can change its descriptor in the cycle after o_ts_valid. The
+clock gates of the banks take the other 11 latches.
 Each mailbox holds its entry twice. The receive side keeps it in a clock-gated register bank (60 flip-flops),
 because the path can change its timestamp outputs in the cycle after o_ts_valid. The core copy is a latch
 bank (60 latches and its clock gate), written from the receive copy while the handshake holds it. The
@@ -1216,9 +1219,9 @@ have an inverted output only, so the grant stage, the write register of the arra
 words inverted, and each mailbox passes its entry to the queue inverted. A copy between two registers of
 opposite sense then needs no inverter.
 
-The path from i_rx_valid through the grant and the drop count into TSQ_DROPS changes most from one synthesis
-run to the next. In agr_tsq alone it misses the clock by 7.9 ps from the input port. Inside the default build
-it starts from a mailbox register and meets the clock.
+The path from i_rx_valid through the grant and the drop count into TSQ_DROPS changed most from one synthesis
+run to the next. The increment of the upper bits of TSQ_DROPS is kept apart from the late count of drops, and
+agr_tsq alone now meets the clock.
 
 Block interface
 ---------------
@@ -1251,7 +1254,8 @@ The ports of agr_tsq are listed below. Every port is in the core domain.
    * - i_tx_valid, i_tx_desc, i_tx_tod, i_tx_epoch
      - in
      - 1, frame_desc_t, tod_ns_t, epoch_t per port
-     - Egress timestamp outputs of each path
+     - Egress timestamp outputs of each path. i_tx_tod and i_tx_epoch must stay unchanged in the cycle after
+       i_tx_valid, and i_tx_desc may change in that cycle
    * - i_rx_valid, i_rx_tag_n, i_rx_corr_n, i_rx_epoch_n
      - in
      - 1, tsq_tag_t, corr_t, epoch_t per port
@@ -1270,7 +1274,8 @@ The ports of agr_tsq are listed below. Every port is in the core domain.
    * - i_event_valid, i_event_time, i_event_epoch
      - in
      - 1, tsq_time_t, epoch_t per input
-     - Event captures of agr_event
+     - Event captures of agr_event. i_event_time and i_event_epoch must stay unchanged in the cycle after
+       i_event_valid
 
 Register map
 ============

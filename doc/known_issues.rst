@@ -46,6 +46,16 @@ The deviations below are part of the design and are stated in the interface spec
      - The compare cannot see where the receive edge falls within a core cycle, and without drift that phase
        does not average out. It stays within the 2.56 ns bound, and the mean-error target applies from
        20 ppm on.
+   * - Two edges of one event input seen less than two cycles apart can give the first queue entry the time
+       of the second
+     - Each input keeps its capture only until its next capture, and the queue holds the entry in a latch
+       bank that opens in the cycle after the capture. The specification asks for each input level to be
+       held two cycles, which keeps the captures two cycles apart. In simulation the assertions
+       a_capture_held of agr_event and a_data_held of the latch bank fail on such an input.
+   * - o_irq can change in the middle of the cycle after an IRQ_ENABLE write
+     - IRQ_ENABLE is a latch bank that opens in the second half of that cycle, and o_irq is combined from it
+       without a register. Sampled at rising edges, o_irq follows the write from the cycle after its access
+       phase.
 
 Targets not met
 ===============
@@ -60,7 +70,7 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 63,384 cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports 62,508 cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
        made the queue storage a latch array. A third clocked every register group that loads on a condition
        through a gated bank (agr_bank), moved the event counters into a latch array, took the follower
@@ -68,43 +78,33 @@ figure here comes from the make target named with it.
        (75,880 to 69,867 cells), and its timing repairs added about 2,560, most of them a second CRC tree of
        the FCS unit (72,425). A fourth held values inverted where a register is copied into another register
        or drives a port, factored the four-byte CRC advances into a generated table, narrowed the follower's
-       gain shifts and rebuilt the slew and residence logic of agr_phc (70,694). The fifth changed the
-       arithmetic and the storage. The checksum and the IPv6 trailer are now updated from a 16-bit residue of
-       the words that enter the correction adder and its count of wraps past 2^64, without the old or new
-       correctionField words (agr_csum 878 to about 580 cells a path). The egress hint joins the operand a
-       cycle after the sample and the field add has one carry-save level. The L2 add of a field that starts
-       in lane 2 is made a cycle earlier and placed like the UDP add, so the FCS unit takes lanes 0 to 3 of
-       every word from the early copy of the edit word and advances R6 again on the twoStepFlag bit only
-       (about 1,480 to 1,170 cells a path). agr_place selects each field byte from its few sources (864 to
-       675).
-       The parser shares one subtraction for its UDP length checks, R6 holds its word inverted, the core
-       copy of each mailbox is a latch bank, and the queue, agr_phc, agr_regs, agr_event and the watches
-       hold more values inverted. The eight paths take 45,711 cells against their budget of 40,000. Levers
-       that were measured and not kept are listed in section 8 of the design review record.
-   * - At most 10,000 flip-flops for the default build (make synth)
-     - Missed. make synth reports 10,577 flip-flops and, apart from them, 3,073 latches (2,048 of the queue
-       storage, 384 of the counter storage, 240 of the mailboxes' core copies, 240 of the receive copies of
-       the ingress settings and the rest of clock gates).
-       The eight paths hold 7,255, of which 3,488 are the delay lines and their fill flags. The latch
-       bank could not take the receive copy of each mailbox, the queue's holding registers, TSQ_TIME, the
-       captures or the APB-written settings and shadows, because their data is not held through the cycle
-       after the write, nor the latency and gain shifts of the receive copies, which would miss the clock
-       behind a latch (design review record, section 8).
+       gain shifts and rebuilt the slew and residence logic of agr_phc (70,694). The fifth updated the
+       checksum and the IPv6 trailer from a residue of the correction operand, joined the egress hint to the
+       operand, made the L2 add of a lane-2 field a cycle earlier so that the FCS unit takes lanes 0 to 3
+       from the early edit word, and put the core copy of each mailbox into a latch bank (63,384). The sixth
+       moved the APB-written settings and shadows, the egress actions and asymmetry, the slew and increment
+       stage settings of agr_phc, PPS_WIDTH, STROBE_PERIOD and the queue's egress time words and event
+       entries into latch banks, held the egress time-of-day operand as one nanosecond word, shared terms in
+       the FCS advances, and stored the follower's error and filter inverted. Its timing repairs, carry-select
+       halves in the time-of-day sum and kept selects in agr_place and agr_csum, took back part of the
+       saving (62,508). The eight paths take 44,828 cells against their budget of 40,000. Levers that were
+       measured and not kept are listed in section 10 of the design review record.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
      - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps,
        on clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has
-       52 ps to spare (the time of day in agr_phc). The synthesis tool's estimate of the layout meets the
-       clock with 5 ps to spare, on the read of the queue's latch array into o_prdata. Every change of the RTL draws the cells
-       of every block anew, so the result is not robust. During the fifth area attempt the residence counter
-       of agr_phc, the counter of each follower and the ingress time of the queue each missed the clock by
-       20 to 134 ps in some runs, because synthesis had folded a late carry into the front of an AND chain
-       or a four-term add into two carry chains. Their carry-save levels and group masks are now kept as
-       built. The path from the line register through agr_place and the FCS unit into R6 is the one that
-       still moves most between runs. The layout of the one-port build meets the clock at both corners
+       53 ps to spare (the egress correction operand from the residence counter). The synthesis tool's
+       estimate of the layout meets the clock with 6 ps to spare, on the path from the FCS start flag of an
+       egress path through the CRC network into R6. Every change of the RTL draws the cells of every block
+       anew, so the result is not robust. During the sixth area attempt the paths into R6 ran between about
+       −35 and +73 ps over draws of nearly the same RTL, the time-of-day sum of agr_phc between −31 and
+       +154 ps before its upper half was split into kept carry-select halves (at least 231 ps over six
+       draws after), and the slew amount between −6 and +164 ps. The slew amount is the one left with a
+       small margin: the rate reaches its compare from a latch bank in half a cycle, and the remainder
+       through about 32 bits of carry. The layout of the one-port build meets the clock at both corners
        (section 3).
    * - Budgets of the blocks (make synth, table in the README)
-     - The path, the queue with its mailboxes, the followers and agr_phc are over their cell budgets, and
-       every block but agr_regs with agr_rxcfg is over its flip-flop budget.
+     - The paths, the queue with its mailboxes and agr_phc are over their cell budgets. The flip-flop budget
+       was rebuilt from the same run and keeps no margin. The design is 30 flip-flops under the target.
 
 Limits of the checks
 ====================
@@ -153,14 +153,16 @@ The checks below are narrower than their names suggest, or were not run in full.
    * - Flip-flop models in the proofs
      - The proofs read flip-flop models of agr_bank, of agr_latch_bank and of the latch array behind
        agr_ram. make formal-ci proves each model equal to its RTL, latches and clock gates included, without
-       a bound, for a 2-bit bank with and without reset, a 2-bit latch bank and 2-bit register files of 3 and
-       4 rows, with inputs that change only after a rising edge. Larger sizes rest on the same argument
-       repeated bit by bit and row by row. The latch bank's model takes the word at the enable edge, which
-       equals the latches at every rising edge only while the writer holds the data through the next cycle.
-       The proof assumes that hold, and the mailbox proof asserts it for the core copy. A reader in another
-       clock domain sees the latches change half a cycle before the model does. The latch banks (the core
-       copy of each mailbox and part of the receive copy of the settings) have readers in their own clock
-       domain only.
+       a bound, for a 2-bit bank and a 2-bit latch bank, each with and without reset, and 2-bit register
+       files of 3 and 4 rows, with inputs that change only after a rising edge. Larger sizes rest on the
+       same argument repeated bit by bit and row by row. The latch bank's model takes the word at the enable
+       edge, which equals the latches at every rising edge only while the writer holds the data through the
+       next cycle. The proof assumes that hold, and the mailbox proof asserts it for the core copy. The queue
+       proofs assume it for the egress time words and the event entries as inputs of agr_tsq, which is
+       checked in simulation only (a_data_held). The latch banks of the register blocks take the registered
+       write word, which holds by the APB spacing of writes, and are in no proof. A reader in another clock
+       domain sees the latches change half a cycle before the model does. Every latch bank has readers in its
+       own clock domain only.
    * - Mailbox crossing (make formal-ci)
      - One agr_tsq_mailbox is proved at its ports without a bound, with both clocks in a multi-clock model.
        Only SEQ_ID bit 0 and correction bit 8 are driven and the other data bits are tied low. This is
@@ -235,6 +237,17 @@ The checks below are narrower than their names suggest, or were not run in full.
        where a register reads it (make elab). tb_agr_ram reads a row in its write cycle and in the next cycle,
        before and after the row opens, and tb_agr_latch_bank reads a bank in its enable cycle and the two
        after, from its own clock domain and from another, in both simulators.
+   * - Holding latches of the queue
+     - The egress time words and the event entries of agr_tsq close their latches at the edge at which their
+       writers may change the data. That is a hold check of the layout, met in the one-port layout (make
+       pnr), whose fast-corner hold slack is the figure in the README. The default build is not laid out.
+   * - Requests that meet at the top level
+     - The meet tests accept either outcome where the specification leaves the cycle open: a PPS_WIDTH write
+       1 to 3 cycles before a pulse starts, a GO from one core cycle before to five after the end of a receive reset,
+       and the intake cycle of the STEP bit, which no port shows. At four ports the bench's shortest gap of
+       10 words may never make a hold wait into the cycle in which its path offers the next entry, which
+       only the eight-port build of meet_queue_next reaches. Drops are checked by count, not by entry.
+       Ingress entry times are checked within the follower's tolerance of about 3.07 ns.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023, which was proved equal to the product, left the table with its line when the

@@ -80,7 +80,7 @@ below.
 | elab | Synthesis reads the whole design and fails on a latch outside the latch register files and the clock gates, a combinational loop or an undriven or multiply driven net |
 | mutants | Planted faults from dv/mutants/mutants.csv, each run against its test on a copy of rtl/ |
 | coverage | Line and branch coverage of rtl/ under plain Verilator, from every unit testbench and top-level test, and the cover points of the verification plan, each of which must be hit |
-| formal-ci | The unbounded proofs of the path, the queue and the ingress mailbox, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank, the latch bank and the latch register file equal their RTL. The mailbox proof holds at the specified core reset of five cycles and at four |
+| formal-ci | The unbounded proofs of the path, the queue and the ingress mailbox, the bounded path proofs at MAX_VLAN 0 and 2 at depth 20 (40 for the control-character data at MAX_VLAN 2), and the proofs that the flip-flop models of the gated bank and the latch bank, each with and without a reset value, and of the latch register file equal their RTL. The mailbox proof holds at the specified core reset of five cycles and at four |
 | formal | Every proof, with the bounded path proofs at MAX_VLAN 0 at depth 30 (not in CI) |
 | synth | Synthesis of the default build at the slow corner with a per-block report (not in CI) |
 | synth-path | Synthesis of one egress path alone (not in CI) |
@@ -104,10 +104,10 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 63,384 (missed) | at most 60,000 | synth |
-| Flip-flops | 10,577, and apart from them 3,073 latches of the queue and counter storage, the latch banks and the clock gates (missed) | at most 10,000 | synth |
-| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 52 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
-| Clock by the synthesis tool's layout estimate | met with 5 ps to spare, on the read of the queue's latch array into o_prdata | 2.56 ns | synth |
+| Cells | 62,508 (missed) | at most 60,000 | synth |
+| Flip-flops | 9,970, and apart from them 3,766 latches of the queue and counter storage, the latch banks and the clock gates | at most 10,000 | synth |
+| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 53 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
+| Clock by the synthesis tool's layout estimate | met with 6 ps to spare, on the path from the FCS start flag of an egress path through the CRC network into R6 | 2.56 ns | synth |
 | Layout of the one-port build | 27,159 cells, 3,842.9 µm² of cells in 7,432.3 µm² of core (51.7%), every net routed, no router DRC violation | routed, no violation | pnr |
 | Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 44.2 ps (WC) and 13.2 ps (BC) | no negative slack | pnr |
 | Routed netlist against its RTL | equal (NUM_PORTS=1), in 69 s | equal | lec |
@@ -124,20 +124,22 @@ and crossings are then unchecked. The worst setup slack of the layout prints as 
 that is the clock-gate latches, which borrow time from their open phase, and the total negative slack is
 zero.
 
-The budget per block below sums to both area targets with every unit counted. The measured figures come
-from one run of make synth.
+The budget per block below sums to both area targets with every unit counted. The flip-flop budget was
+rebuilt from one run of make synth, which also gives the measured figures, and every block is inside its
+flip-flop row. The cell budget is the earlier one, and the paths, the queue with its mailboxes and agr_phc
+are over their rows.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 45,711 | 5,456 | 7,255 (and 92 latches) |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,509 | 700 | 908 (and 2,303 latches) |
-| agr_tfollow | 4 | 4,000 | 4,102 | 480 | 624 |
-| agr_phc | 1 | 3,000 | 3,359 | 600 | 655 (and 9 latches) |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,236 | 1,150 | 841 (and 662 latches) |
-| agr_event | 1 | 1,500 | 1,166 | 150 | 186 (and 7 latches) |
-| agr_top (watches, synchronizers) | 1 | 500 | 301 | 100 | 108 |
-| Margin | | 2,500 | | 1,364 | |
-| Total | | 60,000 | 63,384 | 10,000 | 10,577 |
+| agr_path | 8 | 40,000 | 44,828 | 7,240 | 7,233 (and 92 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,554 | 715 | 710 (and 2,511 latches) |
+| agr_tfollow | 4 | 4,000 | 3,995 | 625 | 624 |
+| agr_phc | 1 | 3,000 | 3,302 | 570 | 566 (and 104 latches) |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,287 | 560 | 553 (and 1,005 latches) |
+| agr_event | 1 | 1,500 | 1,244 | 180 | 176 (and 54 latches) |
+| agr_top (watches, synchronizers) | 1 | 500 | 298 | 110 | 108 |
+| Margin | | 2,500 | | 0 | |
+| Total | | 60,000 | 62,508 | 10,000 | 9,970 |
 
-Both area targets are missed, and doc/known_issues.rst gives the attempts and the details. No release is
-declared while a target is missed.
+The flip-flop target is met and the cell target is missed by 2,508 cells. doc/known_issues.rst gives the
+attempts and the details. No release is declared while a target is missed.
