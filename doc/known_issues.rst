@@ -124,14 +124,15 @@ The checks below are narrower than their names suggest, or were not run in full.
        construction, with no negative total. The first layout of this design missed hold by 0.49 ps at the
        fast corner, on the gating check of a bank's clock gate whose latch and AND gate sat on different
        leaves of the clock tree. With hold repaired to 15 ps beyond every check the worst hold slack of the
-       final layout is 13.2 ps at the fast corner and 44.2 ps at the slow one.
+       final layout is 13.0 ps at the fast corner and 37.7 ps at the slow one.
    * - Equivalence of the routed netlist (make lec)
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
        has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
        fail. It runs the same check on two copies of the routed netlist, one with o_pready inverted and one
        with the data input of a flip-flop behind an output inverted (o_rx_mac_ctrl[0] on the final layout),
-       and the equivalence checker refuted both with that output named, in 190 s and 138 s on the final
-       layout (140 s and 136 s, 146 s and 197 s, and 144 s and 157 s on earlier ones, with o_pps). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
+       and the equivalence checker refuted both with that output named, in 103 s and 75 s on the final
+       layout (190 s and 138 s, 140 s and 136 s, 146 s and 197 s, and 144 s and 157 s on earlier ones, with
+       o_pps on the oldest). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
        plant a fault at the data input of a receive-path flip-flop (XOR to XNOR, AND to OR, an input stuck
        at 0), and lec-fault-xor with LEC_FAULT_INSTANCE set changed a XOR gate ten gates deep in the
        transmit CRC tree to XNOR. Each ran once on one layout and was refuted in 192 to 261 s (table in
@@ -251,7 +252,8 @@ The checks below are narrower than their names suggest, or were not run in full.
    * - Mutants M022 and M027
      - Both survive their tests and are waived as equivalent by reasoning (dv/mutants/waivers.txt), which
        uses both waivers. M023, which was proved equal to the product, left the table with its line when the
-       checksum unit was rewritten.
+       checksum unit was rewritten. M030 and M036 left with their lines when the time-of-day operand and the
+       one-byte CRC advance were rewritten, and M052 and M053 were drawn in their place and are caught.
    * - Two area changes of agr_phc
      - The rate-write compare and the seconds sum of agr_phc were changed for area and rest on tb_agr_phc
        and its assertions. The equivalence checker could not settle the rate-write change either way.

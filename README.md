@@ -108,10 +108,10 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Flip-flops | 9,970, and apart from them 3,766 latches of the queue and counter storage, the latch banks and the clock gates | at most 10,000 | synth |
 | Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 53 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
 | Clock by the synthesis tool's layout estimate | met with 6 ps to spare, on the path from the FCS start flag of an egress path through the CRC network into R6 | 2.56 ns | synth |
-| Layout of the one-port build | 27,159 cells, 3,842.9 µm² of cells in 7,432.3 µm² of core (51.7%), every net routed, no router DRC violation | routed, no violation | pnr |
-| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 44.2 ps (WC) and 13.2 ps (BC) | no negative slack | pnr |
-| Routed netlist against its RTL | equal (NUM_PORTS=1), in 69 s | equal | lec |
-| Planted faults in the routed netlist | inverted o_pready refuted in 190 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 138 s | refuted within 900 s | lec-fault |
+| Layout of the one-port build | 26,752 cells, 3,785.1 µm² of cells in 7,353.4 µm² of core (51.5%), every net routed, no router DRC violation | routed, no violation | pnr |
+| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 37.7 ps (WC) and 13.0 ps (BC) | no negative slack | pnr |
+| Routed netlist against its RTL | equal (NUM_PORTS=1), in 26 s | equal | lec |
+| Planted faults in the routed netlist | inverted o_pready refuted in 103 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 75 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 96.5% of lines and 96.5% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs and agr_csum, which run at elaboration only) | 90% | coverage |
 | Cover points of the verification plan | 101 of 101 hit | every point hit | coverage |
