@@ -5,6 +5,9 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -14,6 +17,53 @@
 namespace steps {
 
 using namespace bench;
+
+constexpr uint32_t NSEC_PER_SEC = 1000000000;
+constexpr uint32_t LATENCY_MASK = 0xFFFFFF;
+constexpr uint32_t ASYMMETRY_MASK = 0x0FFFFFFF;
+constexpr int RESET_CYCLES = 5;
+
+// ----------------------------------------------------------------------------
+// Core-cycle record
+// ----------------------------------------------------------------------------
+// Outputs and the step epoch of every core cycle by core epoch, and actions that run in the pre-edge
+// step of a given core edge (numbered as Bench::core_cycle() counts them).
+struct CoreWatch {
+  explicit CoreWatch(Bench& bench) : b(bench) {}
+  Bench& b;
+  std::vector<std::vector<uint8_t>> epoch, slew, pps, strobe, irq;
+  std::multimap<uint64_t, std::function<void()>> at_edge;
+
+  void sample() {
+    const uint64_t edge = b.core_cycle() + 1;
+    for (auto it = at_edge.begin(); it != at_edge.end() && it->first <= edge;) {
+      if (it->first == edge) it->second();
+      it = at_edge.erase(it);
+    }
+    if (b.core_in_reset()) return;
+    const size_t index = b.epochs().size() - 1;
+    const size_t cycle = b.phc_cycle() - 1;
+    for (auto* list : {&epoch, &slew, &pps, &strobe, &irq}) {
+      if (list->size() <= index) list->resize(index + 1);
+      (*list)[index].resize(cycle + 1);
+    }
+    const uint32_t status = b.phc().read(cycle, REG_PHC_STATUS, nullptr);
+    epoch[index][cycle] = static_cast<uint8_t>((status >> 4) & 3);
+    slew[index][cycle] = static_cast<uint8_t>((status >> 1) & 1);
+    pps[index][cycle] = b.pps_out() ? 1 : 0;
+    strobe[index][cycle] = b.strobe_out() ? 1 : 0;
+    irq[index][cycle] = b.irq_out() ? 1 : 0;
+  }
+};
+
+inline std::shared_ptr<CoreWatch> attach(Bench& b) {
+  auto watch = std::make_shared<CoreWatch>(b);
+  b.core_monitors.push_back([watch] { watch->sample(); });
+  return watch;
+}
+
+// ingress time against its rule: follower bound, rounding to the nanosecond and the 2^-8 ns fold
+constexpr double INGRESS_TOLERANCE_NS = 2.56 + 0.5 + 0.01;
 
 inline std::string hex(uint32_t value) {
   char text[16];

@@ -24,58 +24,12 @@ using agr_model::Units;
 namespace {
 
 constexpr int64_t CORE_PS = static_cast<int64_t>(CORE_PERIOD_FS / 1000);
-constexpr uint32_t NSEC_PER_SEC = 1000000000;
-constexpr int RESET_CYCLES = 5;
-constexpr uint32_t LATENCY_MASK = 0xFFFFFF;
-constexpr uint32_t ASYMMETRY_MASK = 0x0FFFFFFF;
 constexpr size_t NONE = ~size_t{0};
-
-// ingress time against its rule: follower bound, rounding to the nanosecond and the 2^-8 ns fold
-constexpr double INGRESS_TOLERANCE_NS = 2.56 + 0.5 + 0.01;
 
 // core cycles from one core edge to another, negative when to comes first
 int cycles_between(uint64_t from_ps, uint64_t to_ps) {
   const int64_t span = static_cast<int64_t>(to_ps) - static_cast<int64_t>(from_ps);
   return static_cast<int>(span >= 0 ? span / CORE_PS : -((-span + CORE_PS - 1) / CORE_PS));
-}
-
-// ----------------------------------------------------------------------------
-// Core-cycle record
-// ----------------------------------------------------------------------------
-// Outputs and the step epoch of every core cycle by core epoch, and actions that run in the pre-edge
-// step of a given core edge (numbered as Bench::core_cycle() counts them).
-struct Watch {
-  explicit Watch(Bench& bench) : b(bench) {}
-  Bench& b;
-  std::vector<std::vector<uint8_t>> epoch, slew, pps, strobe, irq;
-  std::multimap<uint64_t, std::function<void()>> at_edge;
-
-  void sample() {
-    const uint64_t edge = b.core_cycle() + 1;
-    for (auto it = at_edge.begin(); it != at_edge.end() && it->first <= edge;) {
-      if (it->first == edge) it->second();
-      it = at_edge.erase(it);
-    }
-    if (b.core_in_reset()) return;
-    const size_t index = b.epochs().size() - 1;
-    const size_t cycle = b.phc_cycle() - 1;
-    for (auto* list : {&epoch, &slew, &pps, &strobe, &irq}) {
-      if (list->size() <= index) list->resize(index + 1);
-      (*list)[index].resize(cycle + 1);
-    }
-    const uint32_t status = b.phc().read(cycle, REG_PHC_STATUS, nullptr);
-    epoch[index][cycle] = static_cast<uint8_t>((status >> 4) & 3);
-    slew[index][cycle] = static_cast<uint8_t>((status >> 1) & 1);
-    pps[index][cycle] = b.pps_out() ? 1 : 0;
-    strobe[index][cycle] = b.strobe_out() ? 1 : 0;
-    irq[index][cycle] = b.irq_out() ? 1 : 0;
-  }
-};
-
-std::shared_ptr<Watch> attach(Bench& b) {
-  auto watch = std::make_shared<Watch>(b);
-  b.core_monitors.push_back([watch] { watch->sample(); });
-  return watch;
 }
 
 // core cycle whose ending edge is at time_fs, in the current core epoch
@@ -1372,13 +1326,13 @@ Snapshot snapshot(Bench& b, const std::string& what) {
 }
 
 // model SLEW_ACTIVE of a cycle in the current core epoch
-bool slew_active(Bench& b, const Watch& watch, size_t cycle) {
+bool slew_active(Bench& b, const CoreWatch& watch, size_t cycle) {
   const std::vector<uint8_t>& levels = watch.slew[b.epochs().size() - 1];
   return cycle < levels.size() && levels[cycle] != 0;
 }
 
 // the snapshot against the time of day of the model in the CAPTURE cycle and its status two cycles later
-void expect_model(Bench& b, const Watch& watch, const Snapshot& shot, const std::string& what) {
+void expect_model(Bench& b, const CoreWatch& watch, const Snapshot& shot, const std::string& what) {
   if (shot.cycle == NONE) return;
   const Timeline line = timeline(b, b.epochs().size() - 1);
   const agr_model::Tod& tod = line.tod(shot.cycle);
@@ -1537,7 +1491,7 @@ constexpr uint64_t INCR_RESET = (2ull << 32) | 0x8F5C28F6u;
 // time of day of cycle n after a reset with the reset increment in force throughout, in 2^-32 ns
 unsigned __int128 reset_time(size_t n) { return static_cast<unsigned __int128>(n) * INCR_RESET; }
 
-void expect_reset_time(Bench& b, const Watch& watch, const Snapshot& shot, const std::string& what) {
+void expect_reset_time(Bench& b, const CoreWatch& watch, const Snapshot& shot, const std::string& what) {
   if (shot.cycle == NONE) return;
   const unsigned __int128 units = reset_time(shot.cycle);
   const uint64_t ns = static_cast<uint64_t>(units >> 32);

@@ -24,52 +24,9 @@ using agr_model::Units;
 namespace {
 
 constexpr uint32_t SET_PORT_MASK = 0x7;
-constexpr uint32_t LATENCY_MASK = 0xFFFFFF;
-constexpr uint32_t ASYMMETRY_MASK = 0x0FFFFFFF;
 constexpr uint32_t ACTIONS_MASK = 0xFFFF;
-constexpr uint32_t NSEC_PER_SEC = 1000000000;
 constexpr uint32_t STROBE_PERIOD_MIN = 32;
-constexpr int RESET_CYCLES = 5;
 constexpr uint64_t NONE = ~uint64_t{0};
-
-// ingress time against its rule: follower bound, rounding to the nanosecond and the 2^-8 ns fold
-constexpr double INGRESS_TOLERANCE_NS = 2.56 + 0.5 + 0.01;
-
-// ----------------------------------------------------------------------------
-// Core-cycle monitor
-// ----------------------------------------------------------------------------
-// Records the strobe, interrupt and step epoch of every core cycle, and runs actions that must
-// happen in the pre-edge step of a given core edge (numbered as Bench::core_cycle() counts them).
-struct Monitor {
-  explicit Monitor(Bench& bench) : b(bench) {}
-  Bench& b;
-  std::vector<std::vector<uint8_t>> strobe, irq, epoch;  // per core epoch and cycle
-  std::multimap<uint64_t, std::function<void()>> at_edge;
-
-  void sample() {
-    const uint64_t edge = b.core_cycle() + 1;
-    for (auto it = at_edge.begin(); it != at_edge.end() && it->first <= edge;) {
-      if (it->first == edge) it->second();
-      it = at_edge.erase(it);
-    }
-    if (b.core_in_reset()) return;
-    const size_t index = b.epochs().size() - 1;
-    const size_t cycle = b.phc_cycle() - 1;
-    for (auto* list : {&strobe, &irq, &epoch}) {
-      if (list->size() <= index) list->resize(index + 1);
-      (*list)[index].resize(cycle + 1);
-    }
-    strobe[index][cycle] = b.strobe_out() ? 1 : 0;
-    irq[index][cycle] = b.irq_out() ? 1 : 0;
-    epoch[index][cycle] = static_cast<uint8_t>((b.phc().read(cycle, REG_PHC_STATUS, nullptr) >> 4) & 3);
-  }
-};
-
-std::shared_ptr<Monitor> attach(Bench& b) {
-  auto monitor = std::make_shared<Monitor>(b);
-  b.core_monitors.push_back([monitor] { monitor->sample(); });
-  return monitor;
-}
 
 // ----------------------------------------------------------------------------
 // Common steps
@@ -430,7 +387,7 @@ uint64_t start_egress(Bench& b, int port, const Frame& frame) {
   return b.core_cycle();
 }
 
-uint64_t irq_rise(Monitor& monitor, Bench& b, uint64_t from_cycle) {
+uint64_t irq_rise(CoreWatch& monitor, Bench& b, uint64_t from_cycle) {
   const size_t index = b.epochs().size() - 1;
   const std::vector<uint8_t>& irq = monitor.irq[index];
   for (size_t cycle = std::max<size_t>(from_cycle, 1); cycle < irq.size(); ++cycle) {
@@ -661,7 +618,7 @@ struct Arming {
   size_t end;
 };
 
-void check_strobe(Bench& b, Monitor& monitor, const Arming& arm, size_t least) {
+void check_strobe(Bench& b, CoreWatch& monitor, const Arming& arm, size_t least) {
   const Timeline line = timeline(b, arm.epoch);
   const std::vector<uint8_t>& epochs = monitor.epoch[arm.epoch];
   const std::vector<uint8_t>& seen = monitor.strobe[arm.epoch];
@@ -704,7 +661,7 @@ void check_strobe(Bench& b, Monitor& monitor, const Arming& arm, size_t least) {
   std::printf("o_strobe period %u: %zu pulses checked\n", arm.period, rises.size());
 }
 
-void run_strobe(Bench& b, Monitor& monitor, uint64_t seconds, uint32_t nanoseconds, uint32_t period,
+void run_strobe(Bench& b, CoreWatch& monitor, uint64_t seconds, uint32_t nanoseconds, uint32_t period,
                 uint64_t cycles, size_t least) {
   b.expect_write(REG_STROBE_SEC, static_cast<uint32_t>(seconds), true, "STROBE_SEC");
   b.expect_write(REG_STROBE_NSEC, nanoseconds, true, "STROBE_NSEC");
