@@ -317,6 +317,7 @@ module agr_fcs
   // the body kept in the register.
   crc_t                folded;
   crc_t                advanced;
+  crc_t                first;
   crc_t                turned;
   crc_t                rotated;
   lanes_t              flip_lanes;
@@ -335,9 +336,12 @@ module agr_fcs
   end
 
   // The one-byte step rotates by its byte at once, and the two-byte rotation
-  // comes last, so the rotation is two 2:1 selects instead of a 4:1.
+  // comes last. Rotated so, the one-byte step leaves bytes 1 to 3 in place and
+  // adds the advance of byte 0 alone, so byte 0 is gated and that step needs
+  // no select.
   assign advanced = head_bytes[1] ? advance(ADVANCE_2, folded) : folded;
-  assign turned   = head_bytes[0] ? rotate(advance(ADVANCE_1, advanced), 1) : advanced;
+  assign first    = advanced & crc_t'({BYTE_W{head_bytes[0]}});
+  assign turned   = advanced ^ first ^ rotate(advance(ADVANCE_1, first), 1);
   assign rotated  = head_bytes[1] ? rotate(turned, 2) : turned;
 
   always_comb begin
