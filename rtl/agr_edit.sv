@@ -496,11 +496,12 @@ module agr_edit
     };
   end
 
-  // The add is built from 8-bit blocks. Each upper block is added for both
-  // carries in, and the block carries run through one AND-OR a block and
-  // pick the results, so no carry ripples through more than one block. The
-  // blocks are kept apart, because merged they would form one 64-bit carry
-  // chain again.
+  // The add is built from 8-bit blocks. Each upper block is added once
+  // without a carry in, and the block carry then rises through the low ones
+  // of that sum as an increment. The block carries run through one AND-OR a
+  // block, off the all-ones flag of the block, so no carry ripples through
+  // more than two blocks. The sums and flags are kept apart, because merged
+  // they would form one long carry chain again.
   localparam int BLOCK_W = 8;
   localparam int BLOCKS = CORR_W / BLOCK_W;
 
@@ -521,13 +522,20 @@ module agr_edit
       assign block_carry[1] = plain[BLOCK_W];
       assign corr_sum[BLOCK_W-1:0] = plain[BLOCK_W-1:0];
     end else begin : g_upper
-      (* keep *) logic [BLOCK_W:0] carried;
+      (* keep *) logic ones;
+      logic [BLOCK_W-1:0] rise;
 
       assign plain = {1'b0, part_sum} + {1'b0, part_carry};
-      assign carried = {1'b0, part_sum} + {1'b0, part_carry} + 1'b1;
-      assign block_carry[block+1] = plain[BLOCK_W] || (carried[BLOCK_W] && block_carry[block]);
-      assign corr_sum[BLOCK_W*block+:BLOCK_W] = block_carry[block] ? carried[BLOCK_W-1:0] :
-          plain[BLOCK_W-1:0];
+      assign ones = &plain[BLOCK_W-1:0];
+
+      // increment by the block carry
+      assign rise[0] = block_carry[block];
+      for (genvar bit_index = 1; bit_index < BLOCK_W; bit_index++) begin : g_rise
+        assign rise[bit_index] = rise[bit_index-1] && plain[bit_index-1];
+      end
+
+      assign block_carry[block+1] = plain[BLOCK_W] || (block_carry[block] && ones);
+      assign corr_sum[BLOCK_W*block+:BLOCK_W] = plain[BLOCK_W-1:0] ^ rise;
     end
   end
 
