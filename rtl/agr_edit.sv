@@ -202,7 +202,7 @@ module agr_edit
   logic          in_long_now;
   logic          armed_lane0_r;
   logic          armed_lane4_r;
-  (* keep *)logic          in_long_late;
+  logic          in_long_late;
   logic          in_long_r;
   action_t       in_action;
 
