@@ -83,7 +83,6 @@ module agr_tscalc
     half_t                      carry_word;
     logic         [HALF_OP_W:0] low_sum;
     logic         [        1:0] carries_r;
-    half_t                      borrow;
 
     (* keep *)quarter_sum_t               sum_lower;
     (* keep *)quarter_sum_t               sum_upper;
@@ -120,22 +119,21 @@ module agr_tscalc
         .o_q    ({carries_r, operand_r[HALF_OP_W-1:0], epoch_r})
     );
 
-    // 0 - 2, 1 - 2 or 2 - 2
-    assign borrow = {{(HALF_OP_W - 1) {~&carries_r}}, ^carries_r};
+    // two less the carries
+    logic [1:0] taken;
 
-    // The borrow splits at the quarter: the upper quarter is either kept or
-    // taken less one, and that decrement runs beside the lower add.
+    assign taken = {~|carries_r, ^carries_r};
+
+    // The high half is taken less 0 to 2. The lower quarter subtracts, and the
+    // upper quarter is either kept or taken less one beside it.
     (* keep *)quarter_sum_t                 high_lower;
     (* keep *)logic         [QUARTER_W-1:0] high_upper_less;
-    logic                         high_upper_borrow;
     half_t                        high_next;
 
-    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) +
-        quarter_sum_t'(borrow[QUARTER_W-1:0]);
+    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) - quarter_sum_t'(taken);
     assign high_upper_less = operand_r[CORR_W-1-:QUARTER_W] - 1'b1;
-    assign high_upper_borrow = borrow[HALF_OP_W-1] && !high_lower[QUARTER_W];
     assign high_next = {
-      high_upper_borrow ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
+      high_lower[QUARTER_W] ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
       high_lower[QUARTER_W-1:0]
     };
 
