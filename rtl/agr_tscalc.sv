@@ -168,9 +168,12 @@ module agr_tscalc
     // Queue operands
     // ========================================================================
     // The queue's share of the operand moves aside when a newer start enters,
-    // because this frame's entry follows its end.
-    logic   [TS_W-1:0] ts_corr_r;
-    epoch_t            ts_epoch_r;
+    // because this frame's entry follows its end. It is held inverted, since
+    // the operand's flip-flops give the complement, and so its select needs
+    // no inverters.
+    logic   [TS_W-1:0] ts_corr_n;
+    epoch_t            ts_epoch_n;
+    logic   [TS_W-1:0] ts_corr;
 
     agr_bank #(
         .WIDTH(TS_W + EPOCH_W)
@@ -178,12 +181,13 @@ module agr_tscalc
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_keep),
-        .i_d    ({operand_r[TS_LSB+:TS_W], epoch_r}),
-        .o_q    ({ts_corr_r, ts_epoch_r})
+        .i_d    (~{operand_r[TS_LSB+:TS_W], epoch_r}),
+        .o_q    ({ts_corr_n, ts_epoch_n})
     );
 
-    assign o_ts_corr  = CORR_W'(i_older ? ts_corr_r : operand_r[TS_LSB+:TS_W]) << TS_LSB;
-    assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
+    assign ts_corr    = i_older ? ~ts_corr_n : operand_r[TS_LSB+:TS_W];
+    assign o_ts_corr  = CORR_W'(ts_corr) << TS_LSB;
+    assign o_ts_epoch = i_older ? ~ts_epoch_n : epoch_r;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_egress;
