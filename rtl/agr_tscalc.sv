@@ -202,6 +202,7 @@ module agr_tscalc
     // sample comes only after the frame has left. Each step adds in the low
     // half and picks the high half or its increment by the carry, and both
     // steps share the increment.
+    sec_t                       sec_r;
     logic         [HALF_OP_W:0] latency_low;
     logic         [HALF_OP_W:0] hint_low;
     half_t                      high_base;
@@ -224,7 +225,15 @@ module agr_tscalc
       hint_lower[QUARTER_W] ? hint_upper_carried : hint_upper, hint_lower[QUARTER_W-1:0]
     };
 
-    assign high_base = i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : operand_r[CORR_W-1:HALF_OP_W];
+    // The wrap step leaves the increment free, so the upper seconds take it.
+    logic high_from_sec;
+    logic high_from_operand;
+
+    assign high_from_sec = acc_step_r && !i_sample;
+    assign high_from_operand = !acc_step_r && !i_sample;
+    assign high_base = ({HALF_OP_W{i_sample}} & i_corr_time[CORR_W-1:HALF_OP_W]) |
+        ({HALF_OP_W{high_from_sec}} & sec_r[SEC_W-1-:HALF_OP_W]) |
+        ({HALF_OP_W{high_from_operand}} & operand_r[CORR_W-1:HALF_OP_W]);
     assign high_carried = high_base + 1'b1;
     assign high_carry = i_sample ? latency_low[HALF_OP_W] : hint_low[HALF_OP_W];
     assign high_next = high_carry ? high_carried : high_base;
@@ -289,7 +298,6 @@ module agr_tscalc
     logic  [   TIME_LOW_W:0] time_low_sum;
     logic  [TIME_HIGH_W-1:0] time_high_next;
     logic                    time_carry_r;
-    sec_t                    sec_r;
     nsec_t                   nsec_sum;
     logic                    wrap_next;
     logic                    wrap_r;
@@ -327,14 +335,31 @@ module agr_tscalc
         .o_q    ({wrap_r, time_r[TIME_W-1-:TIME_HIGH_W]})
     );
 
+    // The upper seconds take their carry only past all ones below.
+    localparam int SEC_LOW_W = SEC_W - HALF_OP_W;
+
+    logic sec_low_ones;
+
+    assign sec_low_ones = &sec_r[SEC_LOW_W-1:0];
+
     agr_bank #(
-        .WIDTH(SEC_W)
-    ) u_sec_bank (
+        .WIDTH(SEC_LOW_W)
+    ) u_sec_low_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_sample || wrap_next),
-        .i_d    (i_sample ? i_tod.sec : sec_r + 1'b1),
-        .o_q    (sec_r)
+        .i_d    (i_sample ? i_tod.sec[SEC_LOW_W-1:0] : sec_r[SEC_LOW_W-1:0] + 1'b1),
+        .o_q    (sec_r[SEC_LOW_W-1:0])
+    );
+
+    agr_bank #(
+        .WIDTH(HALF_OP_W)
+    ) u_sec_high_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample || (wrap_next && sec_low_ones)),
+        .i_d    (i_sample ? i_tod.sec[SEC_W-1-:HALF_OP_W] : high_carried),
+        .o_q    (sec_r[SEC_W-1-:HALF_OP_W])
     );
 
     assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
@@ -369,6 +394,10 @@ module agr_tscalc
 
     a_nsec_range :
     assert property (acc_step_r |=> o_tod_op.nsec < NSEC_PER_SEC);
+
+    // the two seconds banks step as one count
+    a_sec_step :
+    assert property (g_egress.wrap_next |=> o_tod_op.sec == $past(o_tod_op.sec) + 1'b1);
   end
 `endif
 
