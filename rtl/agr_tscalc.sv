@@ -288,6 +288,7 @@ module agr_tscalc
     localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
     // below 2^17 once wrapped, since the carry in is at most 65,793 ns
     localparam int WRAP_W = 17;
+    localparam int SEC_LOW_W = SEC_W - HALF_OP_W;
     localparam logic [WRAP_W-1:0] WRAP_LESS = WRAP_W'(-(NSEC_W + 1)'(NSEC_PER_SEC));
     localparam nsec_t NSEC_CARRIED = NSEC_PER_SEC - (NSEC_W'(1) << (TIME_LOW_W - FRAC_HI_W));
 
@@ -303,10 +304,23 @@ module agr_tscalc
     logic                    wrap_r;
     logic  [     WRAP_W-1:0] nsec_less;
 
-    // one adder for both steps
-    assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) : i_hint;
+    // One adder serves both steps. It is idle in the wrap step, so its lower
+    // bits then count the lower seconds.
+    logic                 time_from_sec;
+    logic                 time_from_hint;
+    logic [SEC_LOW_W-1:0] sec_or_hint;
+    logic [SEC_LOW_W-1:0] sec_or_time;
+
+    assign time_from_sec = acc_step_r && !i_sample;
+    assign time_from_hint = !acc_step_r && !i_sample;
+    assign sec_or_hint = ({SEC_LOW_W{time_from_sec}} & SEC_LOW_W'(1)) |
+        ({SEC_LOW_W{time_from_hint}} & i_hint[SEC_LOW_W-1:0]);
+    assign sec_or_time = ({SEC_LOW_W{time_from_sec}} & sec_r[SEC_LOW_W-1:0]) |
+        ({SEC_LOW_W{time_from_hint}} & time_r[SEC_LOW_W-1:0]);
+    assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) :
+        {i_hint[TIME_LOW_W-1:SEC_LOW_W], sec_or_hint};
     assign tod_low = {i_tod.nsec[TIME_LOW_W-FRAC_HI_W-1:0], i_tod.frac[FRAC_W-1:FRAC_HI_W]};
-    assign time_low_base = i_sample ? tod_low : time_r[TIME_LOW_W-1:0];
+    assign time_low_base = i_sample ? tod_low : {time_r[TIME_LOW_W-1:SEC_LOW_W], sec_or_time};
     assign time_low_sum = (TIME_LOW_W + 1)'(time_low_base) + (TIME_LOW_W + 1)'(time_low_add);
     assign time_high_next = i_sample ? i_tod.nsec[NSEC_W-1-:TIME_HIGH_W] :
         time_r[TIME_W-1-:TIME_HIGH_W] + TIME_HIGH_W'(time_carry_r);
@@ -336,8 +350,6 @@ module agr_tscalc
     );
 
     // The upper seconds take their carry only past all ones below.
-    localparam int SEC_LOW_W = SEC_W - HALF_OP_W;
-
     logic sec_low_ones;
 
     assign sec_low_ones = &sec_r[SEC_LOW_W-1:0];
@@ -348,7 +360,7 @@ module agr_tscalc
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_sample || wrap_next),
-        .i_d    (i_sample ? i_tod.sec[SEC_LOW_W-1:0] : sec_r[SEC_LOW_W-1:0] + 1'b1),
+        .i_d    (i_sample ? i_tod.sec[SEC_LOW_W-1:0] : time_low_sum[SEC_LOW_W-1:0]),
         .o_q    (sec_r[SEC_LOW_W-1:0])
     );
 
