@@ -148,8 +148,10 @@ module agr_tscalc
     );
 
     // The next frame can be sampled while this one still leaves, so the new
-    // correctionField has a register of its own.
-    corr_t held_r;
+    // correctionField has a register of its own. It is held inverted, since
+    // synthesis then folds the complement into the editor's sum and reads the
+    // bank's inverting outputs without a row of inverters.
+    corr_t held_n;
 
     agr_bank #(
         .WIDTH(CORR_W)
@@ -157,11 +159,11 @@ module agr_tscalc
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_corr_load),
-        .i_d    (i_corr_value),
-        .o_q    (held_r)
+        .i_d    (~i_corr_value),
+        .o_q    (held_n)
     );
 
-    assign o_corr_held = held_r;
+    assign o_corr_held = ~held_n;
     assign o_tod_op    = '0;
 
     // ========================================================================
