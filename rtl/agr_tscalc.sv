@@ -83,7 +83,6 @@ module agr_tscalc
     half_t                      carry_word;
     logic         [HALF_OP_W:0] low_sum;
     logic         [        1:0] carries_r;
-    half_t                      borrow;
 
     (* keep *)quarter_sum_t               sum_lower;
     (* keep *)quarter_sum_t               sum_upper;
@@ -120,22 +119,21 @@ module agr_tscalc
         .o_q    ({carries_r, operand_r[HALF_OP_W-1:0], epoch_r})
     );
 
-    // 0 - 2, 1 - 2 or 2 - 2
-    assign borrow = {{(HALF_OP_W - 1) {~&carries_r}}, ^carries_r};
+    // two less the carries
+    logic [1:0] taken;
 
-    // The borrow splits at the quarter: the upper quarter is either kept or
-    // taken less one, and that decrement runs beside the lower add.
+    assign taken = {~|carries_r, ^carries_r};
+
+    // The high half is taken less 0 to 2. The lower quarter subtracts, and the
+    // upper quarter is either kept or taken less one beside it.
     (* keep *)quarter_sum_t                 high_lower;
     (* keep *)logic         [QUARTER_W-1:0] high_upper_less;
-    logic                         high_upper_borrow;
     half_t                        high_next;
 
-    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) +
-        quarter_sum_t'(borrow[QUARTER_W-1:0]);
+    assign high_lower = quarter_sum_t'(operand_r[HALF_OP_W+:QUARTER_W]) - quarter_sum_t'(taken);
     assign high_upper_less = operand_r[CORR_W-1-:QUARTER_W] - 1'b1;
-    assign high_upper_borrow = borrow[HALF_OP_W-1] && !high_lower[QUARTER_W];
     assign high_next = {
-      high_upper_borrow ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
+      high_lower[QUARTER_W] ? high_upper_less : operand_r[CORR_W-1-:QUARTER_W],
       high_lower[QUARTER_W-1:0]
     };
 
@@ -150,8 +148,10 @@ module agr_tscalc
     );
 
     // The next frame can be sampled while this one still leaves, so the new
-    // correctionField has a register of its own.
-    corr_t held_r;
+    // correctionField has a register of its own. It is held inverted, since
+    // synthesis then folds the complement into the editor's sum and reads the
+    // bank's inverting outputs without a row of inverters.
+    corr_t held_n;
 
     agr_bank #(
         .WIDTH(CORR_W)
@@ -159,20 +159,23 @@ module agr_tscalc
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_corr_load),
-        .i_d    (i_corr_value),
-        .o_q    (held_r)
+        .i_d    (~i_corr_value),
+        .o_q    (held_n)
     );
 
-    assign o_corr_held = held_r;
+    assign o_corr_held = ~held_n;
     assign o_tod_op    = '0;
 
     // ========================================================================
     // Queue operands
     // ========================================================================
     // The queue's share of the operand moves aside when a newer start enters,
-    // because this frame's entry follows its end.
-    logic   [TS_W-1:0] ts_corr_r;
-    epoch_t            ts_epoch_r;
+    // because this frame's entry follows its end. It is held inverted, since
+    // the operand's flip-flops give the complement, and so its select needs
+    // no inverters.
+    logic   [TS_W-1:0] ts_corr_n;
+    epoch_t            ts_epoch_n;
+    logic   [TS_W-1:0] ts_corr;
 
     agr_bank #(
         .WIDTH(TS_W + EPOCH_W)
@@ -180,12 +183,13 @@ module agr_tscalc
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_keep),
-        .i_d    ({operand_r[TS_LSB+:TS_W], epoch_r}),
-        .o_q    ({ts_corr_r, ts_epoch_r})
+        .i_d    (~{operand_r[TS_LSB+:TS_W], epoch_r}),
+        .o_q    ({ts_corr_n, ts_epoch_n})
     );
 
-    assign o_ts_corr  = CORR_W'(i_older ? ts_corr_r : operand_r[TS_LSB+:TS_W]) << TS_LSB;
-    assign o_ts_epoch = i_older ? ts_epoch_r : epoch_r;
+    assign ts_corr    = i_older ? ~ts_corr_n : operand_r[TS_LSB+:TS_W];
+    assign o_ts_corr  = CORR_W'(ts_corr) << TS_LSB;
+    assign o_ts_epoch = i_older ? ~ts_epoch_n : epoch_r;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_egress;
@@ -200,6 +204,7 @@ module agr_tscalc
     // sample comes only after the frame has left. Each step adds in the low
     // half and picks the high half or its increment by the carry, and both
     // steps share the increment.
+    sec_t                       sec_r;
     logic         [HALF_OP_W:0] latency_low;
     logic         [HALF_OP_W:0] hint_low;
     half_t                      high_base;
@@ -222,7 +227,15 @@ module agr_tscalc
       hint_lower[QUARTER_W] ? hint_upper_carried : hint_upper, hint_lower[QUARTER_W-1:0]
     };
 
-    assign high_base = i_sample ? i_corr_time[CORR_W-1:HALF_OP_W] : operand_r[CORR_W-1:HALF_OP_W];
+    // The wrap step leaves the increment free, so the upper seconds take it.
+    logic high_from_sec;
+    logic high_from_operand;
+
+    assign high_from_sec = acc_step_r && !i_sample;
+    assign high_from_operand = !acc_step_r && !i_sample;
+    assign high_base = ({HALF_OP_W{i_sample}} & i_corr_time[CORR_W-1:HALF_OP_W]) |
+        ({HALF_OP_W{high_from_sec}} & sec_r[SEC_W-1-:HALF_OP_W]) |
+        ({HALF_OP_W{high_from_operand}} & operand_r[CORR_W-1:HALF_OP_W]);
     assign high_carried = high_base + 1'b1;
     assign high_carry = i_sample ? latency_low[HALF_OP_W] : hint_low[HALF_OP_W];
     assign high_next = high_carry ? high_carried : high_base;
@@ -277,6 +290,7 @@ module agr_tscalc
     localparam int TIME_HIGH_W = TIME_W - TIME_LOW_W;
     // below 2^17 once wrapped, since the carry in is at most 65,793 ns
     localparam int WRAP_W = 17;
+    localparam int SEC_LOW_W = SEC_W - HALF_OP_W;
     localparam logic [WRAP_W-1:0] WRAP_LESS = WRAP_W'(-(NSEC_W + 1)'(NSEC_PER_SEC));
     localparam nsec_t NSEC_CARRIED = NSEC_PER_SEC - (NSEC_W'(1) << (TIME_LOW_W - FRAC_HI_W));
 
@@ -287,16 +301,28 @@ module agr_tscalc
     logic  [   TIME_LOW_W:0] time_low_sum;
     logic  [TIME_HIGH_W-1:0] time_high_next;
     logic                    time_carry_r;
-    sec_t                    sec_r;
     nsec_t                   nsec_sum;
     logic                    wrap_next;
     logic                    wrap_r;
     logic  [     WRAP_W-1:0] nsec_less;
 
-    // one adder for both steps
-    assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) : i_hint;
+    // One adder serves both steps. It is idle in the wrap step, so its lower
+    // bits then count the lower seconds.
+    logic                 time_from_sec;
+    logic                 time_from_hint;
+    logic [SEC_LOW_W-1:0] sec_or_hint;
+    logic [SEC_LOW_W-1:0] sec_or_time;
+
+    assign time_from_sec = acc_step_r && !i_sample;
+    assign time_from_hint = !acc_step_r && !i_sample;
+    assign sec_or_hint = ({SEC_LOW_W{time_from_sec}} & SEC_LOW_W'(1)) |
+        ({SEC_LOW_W{time_from_hint}} & i_hint[SEC_LOW_W-1:0]);
+    assign sec_or_time = ({SEC_LOW_W{time_from_sec}} & sec_r[SEC_LOW_W-1:0]) |
+        ({SEC_LOW_W{time_from_hint}} & time_r[SEC_LOW_W-1:0]);
+    assign time_low_add = i_sample ? TIME_LOW_W'(i_latency) + TIME_LOW_W'(HALF_NS) :
+        {i_hint[TIME_LOW_W-1:SEC_LOW_W], sec_or_hint};
     assign tod_low = {i_tod.nsec[TIME_LOW_W-FRAC_HI_W-1:0], i_tod.frac[FRAC_W-1:FRAC_HI_W]};
-    assign time_low_base = i_sample ? tod_low : time_r[TIME_LOW_W-1:0];
+    assign time_low_base = i_sample ? tod_low : {time_r[TIME_LOW_W-1:SEC_LOW_W], sec_or_time};
     assign time_low_sum = (TIME_LOW_W + 1)'(time_low_base) + (TIME_LOW_W + 1)'(time_low_add);
     assign time_high_next = i_sample ? i_tod.nsec[NSEC_W-1-:TIME_HIGH_W] :
         time_r[TIME_W-1-:TIME_HIGH_W] + TIME_HIGH_W'(time_carry_r);
@@ -325,14 +351,29 @@ module agr_tscalc
         .o_q    ({wrap_r, time_r[TIME_W-1-:TIME_HIGH_W]})
     );
 
+    // The upper seconds take their carry only past all ones below.
+    logic sec_low_ones;
+
+    assign sec_low_ones = &sec_r[SEC_LOW_W-1:0];
+
     agr_bank #(
-        .WIDTH(SEC_W)
-    ) u_sec_bank (
+        .WIDTH(SEC_LOW_W)
+    ) u_sec_low_bank (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_en   (i_sample || wrap_next),
-        .i_d    (i_sample ? i_tod.sec : sec_r + 1'b1),
-        .o_q    (sec_r)
+        .i_d    (i_sample ? i_tod.sec[SEC_LOW_W-1:0] : time_low_sum[SEC_LOW_W-1:0]),
+        .o_q    (sec_r[SEC_LOW_W-1:0])
+    );
+
+    agr_bank #(
+        .WIDTH(HALF_OP_W)
+    ) u_sec_high_bank (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_sample || (wrap_next && sec_low_ones)),
+        .i_d    (i_sample ? i_tod.sec[SEC_W-1-:HALF_OP_W] : high_carried),
+        .o_q    (sec_r[SEC_W-1-:HALF_OP_W])
     );
 
     assign nsec_less = nsec_sum[WRAP_W-1:0] + WRAP_LESS;
@@ -367,6 +408,10 @@ module agr_tscalc
 
     a_nsec_range :
     assert property (acc_step_r |=> o_tod_op.nsec < NSEC_PER_SEC);
+
+    // the two seconds banks step as one count
+    a_sec_step :
+    assert property (g_egress.wrap_next |=> o_tod_op.sec == $past(o_tod_op.sec) + 1'b1);
   end
 `endif
 
