@@ -256,11 +256,14 @@ module agr_parse
   assign ether_type = tag_first ? type_second : type_first;
 
   // After a tag in lane 0 the next header starts in lane 6 of the same word.
+  // Only its first two bytes can be read in that word, so the view takes the
+  // tag into account for them alone.
   assign ptp_upper = upper || (in_eth && tag_first);
 
   always_comb begin
-    for (int index = 0; index < LANES; index++) begin
-      ptp_view[index] = (in_eth && tag_first) ? window[(index+4)&7] : window[index];
+    ptp_view = window;
+    for (int index = PTP_TYPE; index <= PTP_VERSION; index++) begin
+      ptp_view[index] = ptp_upper ? lanes[index+6] : lanes[index+2];
     end
   end
 
