@@ -275,9 +275,10 @@ module agr_csum
   logic  [             1:0] wraps_r;
   word_t                    sum_r;
 
-  // the wraps of the add are kept for the new step
+  // The wraps of the add are read at the new step alone, the cycle after the
+  // field step, so they are taken in every cycle.
   always_ff @(posedge i_clk) begin
-    if (field_step) wraps_r <= i_corr_wraps;
+    wraps_r <= i_corr_wraps;
   end
 
   assign origin_words = {i_origin_new.sec, 2'b00, i_origin_new.nsec};
@@ -384,7 +385,7 @@ module agr_csum
   // that was all ones and becomes zero, and then the delta is held as zero,
   // so that a trailer of 0xFFFF is kept as 0xFFFF.
   always_ff @(posedge i_clk) begin
-    if (field_step) pair_zero_r <= i_corr_old_ones;
+    pair_zero_r <= i_corr_old_ones;
   end
 
   assign special = is_ipv6 && corr_en_r && !origin_en_r && pair_zero_r && i_corr_new == '0;
