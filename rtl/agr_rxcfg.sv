@@ -116,9 +116,17 @@ module agr_rxcfg
 
   // Shifts below the minimum act as the minimum. They are raised here, on the
   // core side of the copy, to keep the compare out of the follower's loop.
+  // Both compares are decoded from the bits. A KP_SHIFT with bits 4:2 clear
+  // is 3 or less, and setting bits 1:0 raises it to 3.
+  logic kp_high_clear;
+  logic ki_below_min;
+
+  assign kp_high_clear = i_tf_cfg.kp_shift[4:2] == '0;
+  assign ki_below_min = !i_tf_cfg.ki_shift[4] && (!i_tf_cfg.ki_shift[3] || i_tf_cfg.ki_shift[2:1] == '0);
+
   assign cfg_in.follow = '{
-          kp_shift: (i_tf_cfg.kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : i_tf_cfg.kp_shift,
-          ki_shift: (i_tf_cfg.ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : i_tf_cfg.ki_shift,
+          kp_shift: i_tf_cfg.kp_shift | {3'b000, {2{kp_high_clear}}},
+          ki_shift: ki_below_min ? KI_SHIFT_MIN : i_tf_cfg.ki_shift,
           lock_bound: i_tf_cfg.lock_bound[15:LOCK_LSB],
           lock_count: i_tf_cfg.lock_count[15:LOCK_LSB]
       };
@@ -306,6 +314,16 @@ module agr_rxcfg
 `ifndef SYNTHESIS
   a_valid_after_capture :
   assert property (@(posedge i_clk) disable iff (!settings_rst_n) !valid_r && !captured_r |=> !valid_r);
+
+  logic [4:0] kp_raised;
+  logic [4:0] ki_raised;
+
+  assign kp_raised = (i_tf_cfg.kp_shift < KP_SHIFT_MIN) ? KP_SHIFT_MIN : i_tf_cfg.kp_shift;
+  assign ki_raised = (i_tf_cfg.ki_shift < KI_SHIFT_MIN) ? KI_SHIFT_MIN : i_tf_cfg.ki_shift;
+
+  a_shifts_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cfg_in.follow.kp_shift == kp_raised && cfg_in.follow.ki_shift == ki_raised);
 
   a_ack_follows_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> ack_r == $past(req_sync));
