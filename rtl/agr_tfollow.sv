@@ -387,12 +387,12 @@ module agr_tfollow
   end
 
   // Counter. The low part takes the increment, the high part only its
-  // carry, in byte groups. Each group's increment and whether the high bits
-  // below it are all ones are found from the registers while the low sum
-  // settles. Both are kept as built, because synthesis otherwise merges the
-  // increments into the carry path, and only an AND and a select then
-  // follow the carry.
-  localparam int GROUP_W = 8;
+  // carry, in groups of 16 bits. Each group's increment and whether the
+  // high bits below it are all ones are found from the registers while the
+  // low sum settles. Both are kept as built, because synthesis otherwise
+  // merges the increments into the carry path, and only an AND and a select
+  // then follow the carry.
+  localparam int GROUP_W = 16;
   localparam int GROUPS = (HIGH_W + GROUP_W - 1) / GROUP_W;
   localparam int PAD_W = GROUPS * GROUP_W;
 
