@@ -245,7 +245,7 @@ module agr_event
   logic [LOW_W-1:0] target_low;
   logic [UP_W-1:0] target_up;
   logic [LOW_W:0] ahead_low;
-  logic [LOW_W+1:0] same_low;
+  logic low_below;
   logic same_carry_up;
   logic same_carry_down;
   logic [UP_W:0] up_gap;
@@ -268,9 +268,11 @@ module agr_event
   assign pps_level_nxt = ahead_low[LOW_W] & (tod_up == SECOND_UP - 1'b1);
 
   // same second: time of day plus lead against the target
-  assign same_low = {2'b00, tod_low} + (LOW_W + 2)'(lead_fine) - {2'b00, target_low};
-  assign same_carry_up = same_low[LOW_W+1:LOW_W] == 2'b01;
-  assign same_carry_down = same_low[LOW_W+1];
+  // The low sum with its carry out and its compare with the target low part
+  // give the carry of the whole low difference into the upper parts.
+  assign low_below = ahead_low[LOW_W-1:0] < target_low;
+  assign same_carry_up = ahead_low[LOW_W] & ~low_below;
+  assign same_carry_down = ~ahead_low[LOW_W] & low_below;
   assign up_gap = {1'b0, target_up} - {1'b0, tod_up};
   assign up_behind = up_gap[UP_W];
   assign up_same = up_gap == '0;
@@ -278,7 +280,7 @@ module agr_event
   assign same_reached = up_behind | (up_same & ~same_carry_down) | (up_next & same_carry_up);
 
   // next second: what is left past the second is the low sum alone
-  assign later_reached = (target_up == '0) & (ahead_low[LOW_W-1:0] >= target_low);
+  assign later_reached = (target_up == '0) & ~low_below;
 
   // seconds 31:0 modulo 2^32
   logic [STROBE_SEC_W-1:0] sec_gap;
