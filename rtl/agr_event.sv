@@ -284,13 +284,15 @@ module agr_event
 
   // seconds 31:0 modulo 2^32
   logic [STROBE_SEC_W-1:0] sec_gap;
+  logic sec_near;
   logic sec_same;
   logic sec_next;
   logic sec_behind;
 
   assign sec_gap = strobe_sec_r - i_tod.sec[STROBE_SEC_W-1:0];
-  assign sec_same = strobe_sec_r == i_tod.sec[STROBE_SEC_W-1:0];
-  assign sec_next = sec_gap == STROBE_SEC_W'(1);
+  assign sec_near = sec_gap[STROBE_SEC_W-1:1] == '0;
+  assign sec_same = sec_near & ~sec_gap[0];
+  assign sec_next = sec_near & sec_gap[0];
   assign sec_behind = sec_gap[STROBE_SEC_W-1];
 
   assign reached_nxt = sec_behind
