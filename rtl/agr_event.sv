@@ -250,6 +250,7 @@ module agr_event
   logic same_carry_down;
   logic [UP_W:0] up_gap;
   logic up_behind;
+  logic up_near;
   logic up_same;
   logic up_next;
   logic same_reached;
@@ -275,8 +276,9 @@ module agr_event
   assign same_carry_down = ~ahead_low[LOW_W] & low_below;
   assign up_gap = {1'b0, target_up} - {1'b0, tod_up};
   assign up_behind = up_gap[UP_W];
-  assign up_same = up_gap == '0;
-  assign up_next = up_gap == (UP_W + 1)'(1);
+  assign up_near = up_gap[UP_W:1] == '0;
+  assign up_same = up_near & ~up_gap[0];
+  assign up_next = up_near & up_gap[0];
   assign same_reached = up_behind | (up_same & ~same_carry_down) | (up_next & same_carry_up);
 
   // next second: what is left past the second is the low sum alone
