@@ -409,7 +409,7 @@ module agr_phc
   // The compare is kept as built, because synthesis otherwise merges it into
   // a select with 32 loads, ahead of the select of the slew command.
   (* keep *) logic covers_rate;
-  logic [SLEW_RATE_W-1:0] amount;
+  logic amount_rate;
   logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
@@ -456,7 +456,12 @@ module agr_phc
   assign rate_next = write_slew_rate ? rate_written : slew_rate_r;
   assign low_after_rate = {2'b00, mag_low} - {3'b000, slew_delta_r} - {3'b000, rate_next};
   assign covers_rate = mag_high_set || !low_after_rate[SLEW_LOW_W+1];
-  assign amount = covers_rate ? rate_next : mag_left[SLEW_RATE_W-1:0];
+
+  // A slew command takes the rate unless the total is zero, and the
+  // remainder left is not read then.
+  assign amount_rate = do_slew ? slew_total_r != '0 : covers_rate;
+  assign slew_delta_nxt = amount_rate ? rate_next
+      : mag_left[SLEW_RATE_W-1:0] & {SLEW_RATE_W{~do_slew}};
 
   always_comb begin
     slew_neg_nxt = slew_neg_r[0];
@@ -464,11 +469,9 @@ module agr_phc
       slew_mag_nxt = {slew_total_r ^ {SLEW_TOTAL_W{slew_total_r[SLEW_TOTAL_W-1]}}, {FRAC_W{1'b0}}};
       slew_extra_nxt = slew_total_r[SLEW_TOTAL_W-1];
       slew_neg_nxt = slew_total_r[SLEW_TOTAL_W-1];
-      slew_delta_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
     end else begin
       slew_mag_nxt   = mag_left;
       slew_extra_nxt = slew_extra_r & ~mag_borrow;
-      slew_delta_nxt = amount;
     end
   end
 
