@@ -57,6 +57,7 @@ module agr_phc
   localparam logic [SUM_W-1:0] KEEP_FOLD = SUM_MINUS_ONE + SLEW_OFFSET;
   localparam logic [SUM_W-1:0] WRAP_PLAIN = SUM_MINUS_ONE + SLEW_OFFSET;
   localparam logic [SUM_W-1:0] WRAP_FOLD = SUM_MINUS_TWO + SLEW_OFFSET;
+  localparam int BIAS_LSB = 31;
 
   // Step nanoseconds at or above this fold into the next second, so the
   // update sum stays inside (-512 ns, 2 s).
@@ -505,6 +506,11 @@ module agr_phc
   // folds it into the adders behind it with a longer carry path.
   (* keep *) logic [SUM_W-1:0] first_sum;
   (* keep *) logic [SUM_W-1:0] first_carry;
+  // Only the bits from BIAS_LSB up of the bias layer are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUM_W-1:0] bias_sum;
+  logic [SUM_W-1:0] bias_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SUM_W-1:0] keep_sum;
   logic [SUM_W-1:0] keep_carry;
   // The wrap sum shares its low bits with the keep sum, so only its upper
@@ -536,8 +542,13 @@ module agr_phc
   // carry-save tree, with the slew sign as the free carry bit
   assign first_sum = csa_sum(tod_term, incr_term, move_term);
   assign first_carry = csa_carry(tod_term, incr_term, move_term) | SUM_W'(slew_neg_r[0]);
-  assign keep_sum = csa_sum(first_sum, first_carry, keep_bias);
-  assign keep_carry = csa_carry(first_sum, first_carry, keep_bias);
+  assign bias_sum = csa_sum(first_sum, first_carry, keep_bias);
+  assign bias_carry = csa_carry(first_sum, first_carry, keep_bias);
+
+  // Both biases are zero below BIAS_LSB, so there the first layer goes
+  // straight to the adders and its carry out of the bit below stays in them.
+  assign keep_sum = {bias_sum[SUM_W-1:BIAS_LSB], first_sum[BIAS_LSB-1:0]};
+  assign keep_carry = {bias_carry[SUM_W-1:BIAS_LSB+1], 1'b0, first_carry[BIAS_LSB-1:0]};
   assign wrap_sum = csa_sum(first_sum, first_carry, wrap_bias);
   assign wrap_carry = csa_carry(first_sum, first_carry, wrap_bias);
 
@@ -896,6 +907,10 @@ module agr_phc
   assert property (wrap_down |-> fire_fold_r);
   a_keep_sum :
   assert property (sum_keep == keep_sum + keep_carry);
+  a_keep_terms :
+  assert property (keep_sum + keep_carry == first_sum + first_carry + keep_bias);
+  a_bias_low :
+  assert property (((keep_bias | wrap_bias) & ((SUM_W'(1) << BIAS_LSB) - 1'b1)) == '0);
   a_wrap_sum :
   assert property (sum_wrap == wrap_sum + wrap_carry);
 
