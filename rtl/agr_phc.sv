@@ -57,6 +57,7 @@ module agr_phc
   localparam logic [SUM_W-1:0] KEEP_FOLD = SUM_MINUS_ONE + SLEW_OFFSET;
   localparam logic [SUM_W-1:0] WRAP_PLAIN = SUM_MINUS_ONE + SLEW_OFFSET;
   localparam logic [SUM_W-1:0] WRAP_FOLD = SUM_MINUS_TWO + SLEW_OFFSET;
+  localparam int BIAS_LSB = 31;
 
   // Step nanoseconds at or above this fold into the next second, so the
   // update sum stays inside (-512 ns, 2 s).
@@ -409,7 +410,7 @@ module agr_phc
   // The compare is kept as built, because synthesis otherwise merges it into
   // a select with 32 loads, ahead of the select of the slew command.
   (* keep *) logic covers_rate;
-  logic [SLEW_RATE_W-1:0] amount;
+  logic amount_rate;
   logic [SLEW_RATE_W-1:0] slew_delta_nxt;
 
   assign rate_written = i_reg.wdata[SLEW_RATE_W-1:0];
@@ -456,7 +457,12 @@ module agr_phc
   assign rate_next = write_slew_rate ? rate_written : slew_rate_r;
   assign low_after_rate = {2'b00, mag_low} - {3'b000, slew_delta_r} - {3'b000, rate_next};
   assign covers_rate = mag_high_set || !low_after_rate[SLEW_LOW_W+1];
-  assign amount = covers_rate ? rate_next : mag_left[SLEW_RATE_W-1:0];
+
+  // A slew command takes the rate unless the total is zero, and the
+  // remainder left is not read then.
+  assign amount_rate = do_slew ? slew_total_r != '0 : covers_rate;
+  assign slew_delta_nxt = amount_rate ? rate_next
+      : mag_left[SLEW_RATE_W-1:0] & {SLEW_RATE_W{~do_slew}};
 
   always_comb begin
     slew_neg_nxt = slew_neg_r[0];
@@ -464,11 +470,9 @@ module agr_phc
       slew_mag_nxt = {slew_total_r ^ {SLEW_TOTAL_W{slew_total_r[SLEW_TOTAL_W-1]}}, {FRAC_W{1'b0}}};
       slew_extra_nxt = slew_total_r[SLEW_TOTAL_W-1];
       slew_neg_nxt = slew_total_r[SLEW_TOTAL_W-1];
-      slew_delta_nxt = (slew_total_r != '0) ? slew_rate_r : '0;
     end else begin
       slew_mag_nxt   = mag_left;
       slew_extra_nxt = slew_extra_r & ~mag_borrow;
-      slew_delta_nxt = amount;
     end
   end
 
@@ -502,6 +506,11 @@ module agr_phc
   // folds it into the adders behind it with a longer carry path.
   (* keep *) logic [SUM_W-1:0] first_sum;
   (* keep *) logic [SUM_W-1:0] first_carry;
+  // Only the bits from BIAS_LSB up of the bias layer are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUM_W-1:0] bias_sum;
+  logic [SUM_W-1:0] bias_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SUM_W-1:0] keep_sum;
   logic [SUM_W-1:0] keep_carry;
   // The wrap sum shares its low bits with the keep sum, so only its upper
@@ -533,8 +542,13 @@ module agr_phc
   // carry-save tree, with the slew sign as the free carry bit
   assign first_sum = csa_sum(tod_term, incr_term, move_term);
   assign first_carry = csa_carry(tod_term, incr_term, move_term) | SUM_W'(slew_neg_r[0]);
-  assign keep_sum = csa_sum(first_sum, first_carry, keep_bias);
-  assign keep_carry = csa_carry(first_sum, first_carry, keep_bias);
+  assign bias_sum = csa_sum(first_sum, first_carry, keep_bias);
+  assign bias_carry = csa_carry(first_sum, first_carry, keep_bias);
+
+  // Both biases are zero below BIAS_LSB, so there the first layer goes
+  // straight to the adders and its carry out of the bit below stays in them.
+  assign keep_sum = {bias_sum[SUM_W-1:BIAS_LSB], first_sum[BIAS_LSB-1:0]};
+  assign keep_carry = {bias_carry[SUM_W-1:BIAS_LSB+1], 1'b0, first_carry[BIAS_LSB-1:0]};
   assign wrap_sum = csa_sum(first_sum, first_carry, wrap_bias);
   assign wrap_carry = csa_carry(first_sum, first_carry, wrap_bias);
 
@@ -893,6 +907,10 @@ module agr_phc
   assert property (wrap_down |-> fire_fold_r);
   a_keep_sum :
   assert property (sum_keep == keep_sum + keep_carry);
+  a_keep_terms :
+  assert property (keep_sum + keep_carry == first_sum + first_carry + keep_bias);
+  a_bias_low :
+  assert property (((keep_bias | wrap_bias) & ((SUM_W'(1) << BIAS_LSB) - 1'b1)) == '0);
   a_wrap_sum :
   assert property (sum_wrap == wrap_sum + wrap_carry);
 
