@@ -288,52 +288,59 @@ module agr_regs
   // ==========================================================================
   // Read mux
   // ==========================================================================
+  // One AND-OR term per register. The offsets and windows never overlap, so
+  // at most one term is selected, and an unmapped offset reads as zero.
+  logic        sel_id;
+  logic        sel_config;
+  logic        sel_port_status;
+  logic [31:0] config_word;
+  logic [31:0] port_status_word;
+  logic [31:0] gain_word;
+
+  assign sel_id          = (addr == ADDR_ID);
+  assign sel_config      = (addr == ADDR_CONFIG);
+  assign sel_port_status = (addr == ADDR_PORT_STATUS);
+
   always_comb begin
-    mapped    = 1'b1;
-    read_data = '0;
-    unique case (addr)
-      ADDR_ID:             read_data = ID_VALUE;
-      ADDR_CONFIG: begin
-        read_data[3:0]  = 4'(NUM_PORTS);
-        read_data[5:4]  = 2'(MAX_VLAN);
-        read_data[14:8] = 7'(TSQ_DEPTH);
-      end
-      ADDR_IRQ_STATUS:     read_data[IRQ_W-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE:     read_data[IRQ_W-1:0] = irq_enable_r;
-      ADDR_PORT_STATUS: begin
-        read_data[NUM_PORTS-1:0]               = ready_sync;
-        read_data[STATUS_PORTS_W+:NUM_PORTS]   = i_rx_locked;
-        read_data[2*STATUS_PORTS_W+:NUM_PORTS] = rx_valid_r;
-      end
-      ADDR_RX_DROPPED:     read_data[NUM_PORTS-1:0] = dropped_r;
-      ADDR_SET_PORT:       read_data[PORT_W-1:0] = set_port_r;
-      ADDR_SET_TX_LATENCY: read_data[LAT_W-1:0] = set_tx_latency_r;
-      ADDR_SET_RX_LATENCY: read_data[LAT_W-1:0] = set_rx_latency_r;
-      ADDR_SET_ASYMMETRY:  read_data = 32'(set_asym_r);
-      ADDR_SET_TX_ACTIONS: read_data[ACTIONS_W-1:0] = set_tx_actions_r;
-      ADDR_SET_RX_ACTIONS: read_data[ACTIONS_W-1:0] = set_rx_actions_r;
-      ADDR_SET_COMMIT:     read_data[0] = busy;
-      ADDR_TF_GAIN: begin
-        read_data[KP_LSB+:SHIFT_W] = tf_cfg_r.kp_shift;
-        read_data[KI_LSB+:SHIFT_W] = tf_cfg_r.ki_shift;
-      end
-      ADDR_TF_LOCK_BOUND:  read_data[LOCK_W-1:0] = tf_cfg_r.lock_bound;
-      ADDR_TF_LOCK_COUNT:  read_data[LOCK_W-1:0] = tf_cfg_r.lock_count;
-      default: begin
-        if (sel_phc) begin
-          read_data = i_phc_rdata;
-        end else if (sel_tsq) begin
-          read_data = i_tsq_rdata;
-        end else if (sel_event) begin
-          read_data = i_event_rdata;
-        end else if (sel_counter) begin
-          read_data = row_value;
-        end else begin
-          mapped = 1'b0;
-        end
-      end
-    endcase
+    config_word                                   = '0;
+    config_word[3:0]                              = 4'(NUM_PORTS);
+    config_word[5:4]                              = 2'(MAX_VLAN);
+    config_word[14:8]                             = 7'(TSQ_DEPTH);
+
+    port_status_word                              = '0;
+    port_status_word[NUM_PORTS-1:0]               = ready_sync;
+    port_status_word[STATUS_PORTS_W+:NUM_PORTS]   = i_rx_locked;
+    port_status_word[2*STATUS_PORTS_W+:NUM_PORTS] = rx_valid_r;
+
+    gain_word                                     = '0;
+    gain_word[KP_LSB+:SHIFT_W]                    = tf_cfg_r.kp_shift;
+    gain_word[KI_LSB+:SHIFT_W]                    = tf_cfg_r.ki_shift;
   end
+
+  assign read_data = ({32{sel_id}} & ID_VALUE) |
+                     ({32{sel_config}} & config_word) |
+                     ({32{sel_irq_status}} & 32'(irq_status_r)) |
+                     ({32{sel_irq_enable}} & 32'(irq_enable_r)) |
+                     ({32{sel_port_status}} & port_status_word) |
+                     ({32{sel_rx_dropped}} & 32'(dropped_r)) |
+                     ({32{sel_set_port}} & 32'(set_port_r)) |
+                     ({32{sel_set_tx_latency}} & 32'(set_tx_latency_r)) |
+                     ({32{sel_set_rx_latency}} & 32'(set_rx_latency_r)) |
+                     ({32{sel_set_asymmetry}} & 32'(set_asym_r)) |
+                     ({32{sel_set_tx_actions}} & 32'(set_tx_actions_r)) |
+                     ({32{sel_set_rx_actions}} & 32'(set_rx_actions_r)) |
+                     ({32{sel_set_commit}} & 32'(busy)) |
+                     ({32{sel_tf_gain}} & gain_word) |
+                     ({32{sel_tf_lock_bound}} & 32'(tf_cfg_r.lock_bound)) |
+                     ({32{sel_tf_lock_count}} & 32'(tf_cfg_r.lock_count)) |
+                     ({32{sel_phc}} & i_phc_rdata) |
+                     ({32{sel_tsq}} & i_tsq_rdata) |
+                     ({32{sel_event}} & i_event_rdata) |
+                     ({32{sel_counter}} & row_value);
+
+  assign mapped = sel_id | sel_config | sel_irq_status | sel_irq_enable | sel_port_status |
+                  sel_rx_dropped | sel_shadow | sel_set_commit | sel_phc | sel_tsq | sel_event |
+                  sel_counter;
 
   assign o_pready = i_rst_n;
   // Read data is valid only in the access phase of a read, so it is not
