@@ -609,7 +609,6 @@ module agr_regs
       req_r          <= '0;
       invalid_r      <= '0;
       rx_valid_r     <= '0;
-      ready_prev_r   <= '0;
     end else begin
       commit_state_r <= commit_state_nxt;
       timer_r        <= timer_nxt;
@@ -617,8 +616,14 @@ module agr_regs
       req_r          <= req_nxt;
       invalid_r      <= invalid_nxt;
       rx_valid_r     <= rx_valid_nxt;
-      ready_prev_r   <= ready_sync;
     end
+  end
+
+  // The synchronizer holds the ready levels low through the core reset, which
+  // lasts at least five cycles, so the previous levels need no reset of their
+  // own and no fall is seen as the reset ends.
+  always_ff @(posedge i_clk) begin
+    ready_prev_r <= ready_sync;
   end
 
   // Egress sets
@@ -727,15 +732,19 @@ module agr_regs
   // ==========================================================================
   // Counters
   // ==========================================================================
-  // The toggle baseline is retaken while the chains refill after a core reset.
+  // The toggle baseline is retaken while the chains refill after a core
+  // reset. The settle delay masks every change until then, so the previous
+  // toggles need no reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      settle_r      <= '0;
-      toggle_prev_r <= '0;
+      settle_r <= '0;
     end else begin
-      settle_r      <= {settle_r[SETTLE_W-2:0], 1'b1};
-      toggle_prev_r <= toggle_sync;
+      settle_r <= {settle_r[SETTLE_W-2:0], 1'b1};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    toggle_prev_r <= toggle_sync;
   end
 
   logic [NUM_PORTS-1:0][COUNTER_KINDS-1:0] tx_hit;
@@ -941,6 +950,10 @@ module agr_regs
 
   a_write_word_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en |=> ##1 $stable(wdata_held));
+
+  // the previous ready levels leave the reset low, as they would with a reset
+  a_ready_prev_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> ready_prev_r == '0);
 
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(req_r));
