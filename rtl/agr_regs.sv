@@ -221,7 +221,6 @@ module agr_regs
   commit_state_e                         commit_state_r;
   commit_state_e                         commit_state_nxt;
   logic           [    TIMER_W-1:0]      timer_r;
-  logic           [    TIMER_W-1:0]      timer_nxt;
   logic                                  ack_low_seen_r;
   logic                                  ack_low_seen_nxt;
   logic           [  NUM_PORTS-1:0]      req_r;
@@ -546,7 +545,6 @@ module agr_regs
   // request can still be high when the next commit starts.
   always_comb begin
     commit_state_nxt = commit_state_r;
-    timer_nxt        = timer_r;
     ack_low_seen_nxt = ack_low_seen_r;
     req_nxt          = req_r;
     accept           = 1'b0;
@@ -558,7 +556,6 @@ module agr_regs
           if (ready_port) begin
             commit_state_nxt = COMMIT_REQUEST;
             req_nxt          = port_mask;
-            timer_nxt        = '0;
             ack_low_seen_nxt = 1'b0;
           end else begin
             drop = 1'b1;
@@ -566,7 +563,6 @@ module agr_regs
         end
       end
       COMMIT_REQUEST: begin
-        timer_nxt = timer_r + 1'b1;
         if (!ack_port) begin
           ack_low_seen_nxt = 1'b1;
         end
@@ -579,7 +575,6 @@ module agr_regs
         end
       end
       COMMIT_RELEASE: begin
-        timer_nxt = timer_r + 1'b1;
         if (!ack_port || !ready_port) begin
           commit_state_nxt = COMMIT_IDLE;
         end else if (timer_expired) begin
@@ -604,19 +599,23 @@ module agr_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_state_r <= COMMIT_IDLE;
-      timer_r        <= '0;
       ack_low_seen_r <= 1'b0;
       req_r          <= '0;
       invalid_r      <= '0;
       rx_valid_r     <= '0;
     end else begin
       commit_state_r <= commit_state_nxt;
-      timer_r        <= timer_nxt;
       ack_low_seen_r <= ack_low_seen_nxt;
       req_r          <= req_nxt;
       invalid_r      <= invalid_nxt;
       rx_valid_r     <= rx_valid_nxt;
     end
+  end
+
+  // The timer counts the cycles of a commit from zero and is held at zero
+  // while idle, which the core reset forces, so it needs no reset of its own.
+  always_ff @(posedge i_clk) begin
+    timer_r <= busy ? timer_r + 1'b1 : '0;
   end
 
   // The synchronizer holds the ready levels low through the core reset, which
