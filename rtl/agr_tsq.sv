@@ -60,7 +60,6 @@ module agr_tsq
 
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(TSQ_DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(TSQ_DEPTH);
-  localparam logic [ROUND_W-1:0] NSEC_WRAP = ROUND_W'(NSEC_PER_SEC);
 
   localparam logic [1:0] WORD_STATUS = 2'd0;
   localparam logic [1:0] WORD_TAG = 2'd1;
@@ -358,25 +357,39 @@ module agr_tsq
   // Fold
   // ==========================================================================
   // The whole nanoseconds are negative only when the top bits are zero and
-  // step down, which picks the one wrap that can apply before the add.
-  logic        [ HIGH_W-1:0] high;
-  logic signed [ROUND_W-1:0] whole;
-  logic                      negative;
-  logic        [ROUND_W-1:0] wrapped;
-  logic                      carry;
-  entry_t                    entry;
+  // step down, which picks the one wrap that can apply. The residence is a
+  // signed 32-bit count of 2^-8 ns, so it lies within 2^23 ns. A wrap then
+  // leaves at most one step above the second, and the wrap constant is
+  // added to the low bits alone, with fixed upper bits.
+  localparam int WRAP_HIGH = int'(NSEC_PER_SEC) >> LOW_NSEC_W;
+  localparam logic [LOW_NSEC_W-1:0] WRAP_LOW = LOW_NSEC_W'(NSEC_PER_SEC);
+  localparam logic [TOP_W-1:0] BORROW_HIGH = TOP_W'(WRAP_HIGH - 1);
+
+  logic   [  HIGH_W-1:0] high;
+  logic                  negative;
+  logic   [LOW_NSEC_W:0] low_wrapped;
+  logic                  carry;
+  entry_t                entry;
 
   assign negative = s1_intake_r.top == '0 && s1_intake_r.step_up == 2'b11;
   assign high = HIGH_W'(s1_intake_r.top) + {{(HIGH_W - 2) {s1_intake_r.step_up[1]}}, s1_intake_r.step_up};
-  assign whole = {high, s1_intake_r.low_nsec};
-  assign wrapped = whole + (negative ? NSEC_WRAP : -NSEC_WRAP);
-  assign carry = ~negative & ~wrapped[ROUND_W-1];
+  assign low_wrapped = {1'b0, s1_intake_r.low_nsec} + {1'b0, negative ? WRAP_LOW : -WRAP_LOW};
+  assign carry = ~negative & ((32'(high) > WRAP_HIGH) |
+                              ((32'(high) == WRAP_HIGH) & low_wrapped[LOW_NSEC_W]));
 
   always_comb begin
-    entry.step           = s1_intake_r.step;
-    entry.tag            = s1_intake_r.tag;
-    entry.time_word.sec  = s1_intake_r.sec - 2'(negative) + 2'(carry);
-    entry.time_word.nsec = (negative || carry) ? wrapped[NSEC_W-1:0] : whole[NSEC_W-1:0];
+    entry.step          = s1_intake_r.step;
+    entry.tag           = s1_intake_r.tag;
+    entry.time_word.sec = s1_intake_r.sec - 2'(negative) + 2'(carry);
+    if (negative) begin
+      entry.time_word.nsec = {
+        BORROW_HIGH + TOP_W'(low_wrapped[LOW_NSEC_W]), low_wrapped[LOW_NSEC_W-1:0]
+      };
+    end else if (carry) begin
+      entry.time_word.nsec = {{TOP_W{1'b0}}, low_wrapped[LOW_NSEC_W-1:0]};
+    end else begin
+      entry.time_word.nsec = {high[TOP_W-1:0], s1_intake_r.low_nsec};
+    end
   end
 
   // ==========================================================================
@@ -524,7 +537,7 @@ module agr_tsq
   // the fraction once rounded, and the fold keeps the nanoseconds only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag_n, i_rx_corr_n, low[SUB_NS_W-1:0], whole, wrapped};
+  assign unused_inputs = ^{i_reg, i_res, i_tx_desc, i_tx_tod, i_rx_tag_n, i_rx_corr_n, low[SUB_NS_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -562,6 +575,9 @@ module agr_tsq
   assert property (o_reg_err |-> tag_read && empty);
   a_nsec_range :
   assert property (s1_valid_r |-> entry.time_word.nsec < NSEC_PER_SEC);
+  // the carry takes the wrap only up to one step above the second
+  a_fold_range :
+  assert property (s1_valid_r && !negative |-> 32'(high) <= WRAP_HIGH + 1);
   a_pipe_order :
   assert property (s0_valid_r |=> s1_valid_r ##1 (push_r || refuse_r));
 `endif
