@@ -76,6 +76,12 @@ TOP_TESTS       += $(TOP_MEET_TESTS)
 TOP_PARAM_TESTS += $(addprefix ports1.,$(TOP_MEET_PARAM)) $(addprefix ports8.,$(TOP_MEET_PARAM))
 TOP_TESTS       += $(addprefix ports1.,$(TOP_MEET_PARAM)) $(addprefix ports8.,$(TOP_MEET_PARAM))
 
+# field placements, lengths, time and checksum values swept (tests_sweep.cpp)
+TOP_SWEEP_TESTS := sweep_layout_egress sweep_layout_ingress sweep_end_lanes sweep_time_limits \
+                   sweep_second_wrap sweep_checksums sweep_line_rate
+
+TOP_TESTS += $(TOP_SWEEP_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
@@ -132,6 +138,13 @@ top-force:
 $(TOP_CASES)/.done: dv/tests/cases/ptp_frames.py
 	@mkdir -p $(TOP_CASES)
 	$(TOP_PYTHON) dv/tests/cases/ptp_frames.py --out $(TOP_CASES)
+	@touch $@
+
+$(TOP_CASES)/.done: $(TOP_CASES)/.sweep
+
+$(TOP_CASES)/.sweep: dv/tests/cases/sweep_frames.py dv/tests/cases/ptp_frames.py
+	@mkdir -p $(TOP_CASES)
+	$(TOP_PYTHON) dv/tests/cases/sweep_frames.py --out $(TOP_CASES)
 	@touch $@
 
 # ----------------------------------------------------------------------------
