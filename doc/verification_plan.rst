@@ -89,6 +89,34 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
        hints, latencies and asymmetries
      - arith_random_1 to arith_random_3
      - layout.DIR.LAYOUT, lane.DIR.0, lane.DIR.4
+   * - Every field placement: L2, UDP/IPv4 of IHL 5 to 15 and UDP/IPv6 with hop-by-hop and
+       destination-options headers of 8 to 64 bytes, behind no, one and two tags of either TPID, started in
+       lane 0 and lane 4, under add, subtract, insert, QUEUE alone, pass and the asymmetry alone, on every
+       port
+     - sweep_layout_egress, sweep_layout_ingress
+     - layout.DIR.LAYOUT, vlan.DIR.0 to vlan.DIR.2, lane.DIR.0, lane.DIR.4
+   * - Frame ends in each of the eight lanes from both start lanes after every class of field placement,
+       frames of 1,514 to 1,521, 2,044 to 2,051 and 16,376 to 16,383 bytes, and the UDP/IPv6 trailer on
+       both sides of line offset 2047
+     - sweep_end_lanes
+     - udp6.DIR.odd_trailer, count.DIR.skipped
+   * - Latencies of 0, 1, 2^24 - 2 and 2^24 - 1, asymmetries at and next to -2^27, 0 and 2^27 - 1, hints of
+       0, 1, 2^31 - 1, 2^31, 2^32 - 2 and 2^32 - 1, correctionField inputs around 0, 2^63 and 2^64, in both
+       directions, and ingress operands below zero
+     - sweep_time_limits
+     - action.DIR.asym
+   * - Egress insert next to the second rollover and the 48-bit seconds wrap, with latencies at the 0.5 ns
+       rounding edge and two increments, down to 999,999,999 ns and 0 ns
+     - sweep_second_wrap
+     - action.egress.typeT.insert
+   * - UDP/IPv4 checksums received as zero and as 0xFFFF and updates that compute to zero at every IHL, and
+       UDP/IPv6 trailers of 0x0000, 0x0001, 0x7FFF, 0x8000, 0xFFFE and 0xFFFF at even and odd offsets, in
+       both directions
+     - sweep_checksums
+     - checksum.DIR.zero_kept, checksum.DIR.sent_ffff, udp6.DIR.odd_trailer
+   * - The shortest frame of each layout back to back at line rate, with every start lane policy
+     - sweep_line_rate
+     - lane.DIR.0, lane.DIR.4
    * - FCS update
      - bad_fcs, every top-level test (zlib and tshark), tb_agr_fcs
      - (every edited frame)
