@@ -99,12 +99,13 @@ void reseal(std::vector<uint8_t>& bytes) {
   for (int k = 0; k < 4; ++k) bytes[body + k] = static_cast<uint8_t>(crc >> (8 * k));
 }
 
-// messageType, correctionField and, where there is one, the IPv6 trailer
-Frame retype(const Frame& base, int type, uint64_t correction, int trailer = -1) {
+// messageType, correctionField, twoStepFlag and, where there is one, the IPv6 trailer
+Frame retype(const Frame& base, int type, uint64_t correction, int trailer = -1, bool two_step = false) {
   Frame frame = base;
   std::vector<uint8_t>& bytes = frame.bytes;
   const FrameLayout layout = frame_layout(bytes);
   bytes[layout.ptp] = static_cast<uint8_t>((bytes[layout.ptp] & 0xF0) | type);
+  bytes[layout.ptp + 6] = static_cast<uint8_t>((bytes[layout.ptp + 6] & ~0x02) | (two_step ? 0x02 : 0));
   put64(bytes, layout.ptp + 8, correction);
   if (trailer >= 0 && layout.trailer >= 0) {
     put16(bytes, static_cast<size_t>(layout.trailer), static_cast<uint16_t>(trailer));
@@ -112,7 +113,7 @@ Frame retype(const Frame& base, int type, uint64_t correction, int trailer = -1)
     std::snprintf(suffix, sizeof(suffix), "_t%04x", trailer);
     frame.name += suffix;
   }
-  frame.name += "_type" + std::to_string(type);
+  frame.name += "_type" + std::to_string(type) + (two_step ? "_2s" : "");
   reseal(bytes);
   return frame;
 }
@@ -173,8 +174,8 @@ void commit_both(Bench& b, Ports& ports, int port, const Settings& tx, Settings 
 }
 
 void send_as(Bench& b, const Ports& ports, bool ingress, int port, Frame frame, int lane4, int gap = 0) {
-  const int type = frame.bytes[frame_layout(frame.bytes).ptp] & 3;
-  frame.name += "|" + label(ingress ? ports.rx[port] : ports.tx[port], type, ingress);
+  const int type = frame.bytes[frame_layout(frame.bytes).ptp] & 0xF;
+  frame.name += "|" + (type < 4 ? label(ingress ? ports.rx[port] : ports.tx[port], type, ingress) : "general");
   Send send;
   send.frame = frame;
   send.lane4 = lane4;
@@ -319,7 +320,7 @@ Summary check_rules(Bench& b, const std::function<std::string(const Seen&)>& key
       continue;
     }
     const std::string action = action_of(frame.name);
-    const bool candidate = !frame.layout.name.empty() && frame.in.size() >= 64;
+    const bool candidate = !frame.layout.name.empty() && frame.in.size() >= 64 && (frame.in[frame.layout.ptp] & 0xF) < 4;
     const bool udp6_dropped = ipv6(frame.layout) && !trailer_usable(frame);
     const bool field = candidate && writes_field(action) && !udp6_dropped;
     const bool insert = candidate && action.rfind("insert", 0) == 0 && !frame.ingress && !udp6_dropped;
@@ -411,6 +412,12 @@ std::string direction(const Seen& frame) { return frame.ingress ? "rx" : "tx"; }
 // ----------------------------------------------------------------------------
 // Common steps
 // ----------------------------------------------------------------------------
+// receive clocks at both ends of the offset range and near zero
+void spread_clocks(Bench& b) {
+  const double ppm[4] = {-100.0, 100.0, 20.0, -20.0};
+  for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port % 4]);
+}
+
 void await_lock(Bench& b) {
   const uint32_t all = ((1u << NUM_PORTS) - 1) << 8;
   b.run_until([&] { return (b.read(REG_PORT_STATUS) & all) == all; }, 16000);
@@ -436,6 +443,7 @@ Settings phase_settings(int phase, int port) {
 // ----------------------------------------------------------------------------
 void test_layout(Bench& b, bool ingress) {
   steps::boot(b);
+  spread_clocks(b);
   auto hints = drive_hints(b);
   for (int port = 0; port < NUM_PORTS; ++port) hints->mode[0][port] = hints->mode[1][port] = port % 2 ? 1 : 0;
   const auto layouts = load_frames("sweep_layouts");
@@ -451,8 +459,9 @@ void test_layout(Bench& b, bool ingress) {
       for (const Frame& base : layouts) {
         for (int type = 0; type < 4; ++type) {
           for (int lane = 0; lane < 2; ++lane) {
-            const Frame frame = retype(base, type, 0x0000123456780000ull + static_cast<uint64_t>(count++) * 0x10001);
-            send_as(b, ports, ingress, port, frame, lane);
+            const uint64_t correction = 0x0000123456780000ull + static_cast<uint64_t>(count) * 0x10001;
+            send_as(b, ports, ingress, port, retype(base, type, correction, -1, (count >> 1) & 1), lane);
+            count++;
             const std::string action = label(ingress ? ports.rx[port] : ports.tx[port], type, ingress);
             if (writes_field(action) || (action.rfind("insert", 0) == 0)) {
               wanted.insert(std::to_string(port) + " " + base.name + " " + action.substr(0, action.find('+')) +
@@ -460,6 +469,8 @@ void test_layout(Bench& b, bool ingress) {
             }
           }
         }
+        // general messages of the same layout pass untouched
+        for (const int type : {8, 11}) send_as(b, ports, ingress, port, retype(base, type, ONES), (type + port) & 1);
       }
     }
     b.quiesce();
@@ -496,6 +507,7 @@ int end_lane(const Seen& frame) { return static_cast<int>((frame.in.size() + (fr
 // ingress subtract, add, insert and pass with ASYM. Returns once the followers lock.
 Ports boot_edits(Bench& b, int rx_shift) {
   steps::boot(b);
+  spread_clocks(b);
   auto hints = drive_hints(b);
   Ports ports;
   for (int port = 0; port < NUM_PORTS; ++port) {
@@ -585,6 +597,7 @@ int index_of(const T (&values)[N], T value) {
 
 void test_time_limits(Bench& b) {
   steps::boot(b);
+  spread_clocks(b);
   auto hints = drive_hints(b);
   for (int port = 0; port < NUM_PORTS; ++port) hints->mode[0][port] = hints->mode[1][port] = 1;
   const Frame udp4 = named("sweep_layouts", "udp4_ihl5");
@@ -738,10 +751,23 @@ uint64_t nominal_residence(uint64_t cycle) {
   return static_cast<uint64_t>((static_cast<unsigned __int128>(cycle) * INCREMENT) >> 16);
 }
 
+// Sets the pad word before the FCS so that the checksum updated for `correction` computes to zero,
+// then makes the received checksum and the FCS good.
+void tune_pad(std::vector<uint8_t>& bytes, uint64_t correction) {
+  const FrameLayout layout = frame_layout(bytes);
+  const size_t pad = bytes.size() - 6;
+  std::vector<uint8_t> edited = bytes;
+  put64(edited, layout.ptp + 8, correction);
+  put16(edited, layout.udp + 6, 0);
+  put16(edited, pad, 0);
+  put16(bytes, pad, static_cast<uint16_t>(0xFFFF - datagram_sum(edited, layout)));
+  reseal(bytes);
+}
+
 // pad frame that takes the received checksum 0xFFFF, keeping correctionField
 Frame checksum_ones(const Frame& base, int type, uint64_t correction) {
   Frame frame = retype(base, type, correction);
-  tune_checksum_pad(frame.bytes, correction);
+  tune_pad(frame.bytes, correction);
   frame.name = base.name + "_rx_ffff_type" + std::to_string(type);
   return frame;
 }
@@ -763,12 +789,12 @@ void send_checksum_target(Bench& b, const Ports& ports, bool ingress, int port, 
       const PathState& state = b.path(false, port);
       const uint64_t operand = nominal_residence(b.phc_cycle() + ahead + LATENCY) + (settings.latency & LATENCY_MAX) +
                                b.hint_of(state, state.cycle + ahead + LATENCY + 1, self.lane4 == 1);
-      tune_checksum_pad(self.frame.bytes, correction + operand + static_cast<uint64_t>(asym));
+      tune_pad(self.frame.bytes, correction + operand + static_cast<uint64_t>(asym));
     };
     b.send(false, port, send);
     return;
   }
-  tune_checksum_pad(frame.bytes, correction + static_cast<uint64_t>(asym));
+  tune_pad(frame.bytes, correction + static_cast<uint64_t>(asym));
   send_as(b, ports, ingress, port, frame, port & 1);
 }
 
@@ -776,6 +802,7 @@ const int TRAILER_VALUES[] = {0x0000, 0x0001, 0x7FFF, 0x8000, 0xFFFE, 0xFFFF};
 
 void test_checksums(Bench& b) {
   steps::boot(b);
+  spread_clocks(b);
   auto hints = drive_hints(b);
   const uint32_t fixed[4] = {0, HINT_MAX, 0x12345, 0x80000000};
   for (int port = 0; port < NUM_PORTS; ++port) {

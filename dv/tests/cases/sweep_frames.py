@@ -174,13 +174,15 @@ def set_long():
 
 
 def set_checksum_pads():
-    """UDP/IPv4 frames of every IHL with a two-byte pad after the message, for the testbench to
-    tune the checksum. The received checksum is also sent as zero."""
+    """UDP/IPv4 frames with a two-byte pad after the message, for the testbench to tune the
+    checksum: every IHL untagged, and three IHLs behind each tag set. The names carry no vlan_
+    prefix, because some of them are sent with a zero checksum."""
     frames = []
-    for words in range(11):
-        layout = Layout("udp4", "t0", words=words)
-        frame = layout.build(message(0x7800 + words, 0), 2)
-        frames.append((f"udp4_ihl{5 + words}_pad", sized(frame, 0)))
+    for tags in TAGS:
+        for words in range(11) if tags == "t0" else (0, 1, 10):
+            layout = Layout("udp4", tags, words=words)
+            frame = layout.build(message(0x7800 + len(frames), 0), 2)
+            frames.append((f"udp4_{tags}_ihl{5 + words}_pad", sized(frame, 0)))
     return frames
 
 
