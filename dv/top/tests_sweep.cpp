@@ -234,6 +234,8 @@ struct Seen {
   std::vector<uint8_t> in, out;
   bool control = false;      // a control character in or out
   bool error_last = false;   // the error character took the last FCS byte
+  const Segment* segment = nullptr;
+  size_t start = 0;          // start word index in the segment
 };
 
 std::vector<Seen> frames_seen(Bench& b, int* missing) {
@@ -266,6 +268,8 @@ std::vector<Seen> frames_seen(Bench& b, int* missing) {
           frame.control = frame.control || in.control[k] || (out.control[k] && k + 1 < in.bytes.size());
         }
         frame.error_last = out.control.back() && out.bytes.back() == 0xFE;
+        frame.segment = &segment;
+        frame.start = in.start_index;
         seen.push_back(frame);
         count++;
       }
@@ -295,6 +299,19 @@ class Findings {
 
 bool trailer_usable(const Seen& frame) {
   return frame.layout.trailer >= 0 && frame.layout.trailer + 1 + (frame.lane4 ? 4 : 0) <= 2047;
+}
+
+// Inserted time of day, T + L + H rounded to the nanosecond, with the second carried modulo 2^48
+uint64_t inserted_time(const agr_model::Sample& point) {
+  const uint64_t offset = (point.settings.latency & LATENCY_MAX) + static_cast<uint64_t>(point.hint);
+  const uint64_t sum = point.tod.frac + (offset << 16) + (1ull << 31);
+  uint64_t nanoseconds = point.tod.nsec + (sum >> 32);
+  uint64_t seconds = point.tod.sec;
+  if (nanoseconds >= SECOND_NS) {
+    nanoseconds -= SECOND_NS;
+    seconds = (seconds + 1) & 0xFFFFFFFFFFFFull;
+  }
+  return seconds << 32 | nanoseconds;
 }
 
 // frames checked and edited, and the keys of the edited ones
@@ -356,6 +373,18 @@ Summary check_rules(Bench& b, const std::function<std::string(const Seen&)>& key
                                 get_bytes(frame.in, ptp + 42, 2) != get_bytes(frame.out, ptp + 42, 2);
     if (insert && ((frame.out[ptp + 6] & 0x02) || get_bytes(frame.out, ptp + 40, 4) >= SECOND_NS)) {
       findings.add(where + "insert left twoStepFlag set or nanoseconds not below 10^9");
+    }
+    if (insert) {
+      const agr_model::Sample point = b.frame_sample(b.path(false, frame.port), *frame.segment, frame.start);
+      const uint64_t expected = inserted_time(point);
+      const uint64_t written = get_bytes(frame.out, ptp + 34, 10);
+      if (written != expected) {
+        char text[160];
+        std::snprintf(text, sizeof(text), "originTimestamp %012llx s %u ns, expected %012llx s %u ns",
+                      static_cast<unsigned long long>(written >> 32), static_cast<unsigned>(written),
+                      static_cast<unsigned long long>(expected >> 32), static_cast<unsigned>(expected));
+        findings.add(where + text);
+      }
     }
     if (field && !corr_changed) findings.add(where + "correctionField not changed");
     if (insert) summary.inserted++;
