@@ -92,7 +92,7 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
    * - Every field placement: L2, UDP/IPv4 of IHL 5 to 15 and UDP/IPv6 with hop-by-hop and
        destination-options headers of 8 to 64 bytes, behind no, one and two tags of either TPID, started in
        lane 0 and lane 4, under add, subtract, insert, QUEUE alone, pass and the asymmetry alone, on every
-       port
+       port at receive-clock offsets of -100 to 100 ppm, with general messages of each layout left untouched
      - sweep_layout_egress, sweep_layout_ingress
      - layout.DIR.LAYOUT, vlan.DIR.0 to vlan.DIR.2, lane.DIR.0, lane.DIR.4
    * - Frame ends in each of the eight lanes from both start lanes after every class of field placement,
@@ -106,10 +106,12 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
      - sweep_time_limits
      - action.DIR.asym
    * - Egress insert next to the second rollover and the 48-bit seconds wrap, with latencies at the 0.5 ns
-       rounding edge and two increments, down to 999,999,999 ns and 0 ns
+       rounding edge and two increments, down to 999,999,999 ns and 0 ns. Every sweep test also recomputes
+       each inserted originTimestamp from the time of day, latency and hint of its sample cycle
      - sweep_second_wrap
      - action.egress.typeT.insert
-   * - UDP/IPv4 checksums received as zero and as 0xFFFF and updates that compute to zero at every IHL, and
+   * - UDP/IPv4 checksums received as zero and as 0xFFFF and updates that compute to zero at every IHL and
+       behind each tag set, and
        UDP/IPv6 trailers of 0x0000, 0x0001, 0x7FFF, 0x8000, 0xFFFE and 0xFFFF at even and odd offsets, in
        both directions
      - sweep_checksums
