@@ -52,6 +52,15 @@ constexpr uint64_t LOCK_TIME_FS = 20000000000ull;   // 20 us
 constexpr uint32_t LOCK_COUNT_RESET = 4096;         // TF_LOCK_COUNT reset value, receive cycles
 constexpr uint32_t SETTLE_CYCLES = 512;             // before lock detection starts
 
+// field values and setting limits of the arithmetic tests
+constexpr uint64_t ONES = ~0ull;
+constexpr uint64_t BIT63 = 1ull << 63;
+constexpr int32_t ASYM_MAX = (1 << 27) - 1;
+constexpr int32_t ASYM_MIN = -(1 << 27);
+constexpr uint32_t LATENCY_MAX = 0xFFFFFF;
+constexpr uint32_t HINT_MAX = 0xFFFFFFFF;
+constexpr uint64_t INCREMENT = 0x28F5C28F6ull;  // 2.56 ns in 2^-32 ns, the increment after reset
+
 // ----------------------------------------------------------------------------
 // Register map
 // ----------------------------------------------------------------------------

@@ -17,14 +17,7 @@ using namespace bench;
 
 namespace {
 
-constexpr uint64_t ONES = ~0ull;
-constexpr uint64_t BIT63 = 1ull << 63;
-constexpr int32_t ASYM_MAX = (1 << 27) - 1;
-constexpr int32_t ASYM_MIN = -(1 << 27);
-constexpr uint32_t LATENCY_MAX = 0xFFFFFF;
-constexpr uint32_t HINT_MAX = 0xFFFFFFFF;
-constexpr uint64_t INCREMENT = 0x28F5C28F6ull;  // 2.56 ns in 2^-32 ns, the increment after reset
-constexpr uint64_t LOCK_LIMIT = 16000;           // core cycles, about 41 us
+constexpr uint64_t LOCK_LIMIT = 16000;  // core cycles, about 41 us
 constexpr int REPORTED = 8;
 
 // correctionField results aimed at by the directed tests, around both ends of the range
