@@ -866,3 +866,127 @@ The final run of make synth gives 62,508 cells, 9,970 flip-flops and 3,766 latch
      - Higher effort kept the build of the default effort, and the area goal gave the same netlist. Four
        tries gave 190 fewer cells by choosing among draws with a changed timing slack, which is no lever of
        the design.
+
+Figures of the arithmetic rewrite
+=================================
+
+After the held-source change the units were reworked once more for cells, with no change of clocking,
+storage kind or crossing, so no review was held. Each lever was measured by make synth on a branch of its
+own unit, from the build of 62,508 cells, and kept only where its own block and the total went down without
+a negative slack or a missed layout estimate. Synthesis draws every block anew on any change of logic, and in
+builds of unchanged RTL the blocks moved by up to about 230 cells, so a lever below about 50 cells a path is
+within that spread. The table gives the kept levers with the total of their branch after the lever.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Lever
+     - Block
+     - Block cells
+     - Total cells
+   * - Upper 8-bit blocks of the correction add make one sum and increment it by the block carry, taken from
+       a kept all-ones flag, in place of a second sum and a select
+     - agr_edit (make synth-path, egress and ingress)
+     - 1,674 and 1,683 to 1,612 and 1,622
+     - 62,052
+   * - Byte-63 decision of the entering word no longer kept apart
+     - agr_edit (make synth-path)
+     - 1,612 and 1,622 to 1,601 and 1,610
+     - 61,834
+   * - One-byte fold step of the FCS by its gated first byte, which leaves bytes 1 to 3 in place, in place
+       of a 32-bit select
+     - agr_fcs (make synth-path, egress and ingress)
+     - 1,090 and 1,228 to 1,068 and 1,219
+     - 62,243
+   * - Ingress operand high half reduced by two less the carries in one subtraction
+     - agr_tscalc, ingress (make synth-path)
+     - 680 to 671
+     - 62,495
+   * - Queue share of the ingress operand held inverted
+     - four ingress paths
+     - 21,281 to 21,213
+     - 62,341
+   * - Ingress correction register held inverted, after the egress seconds levers below
+     - four ingress paths
+     - 21,248 to 21,098
+     - 61,947
+   * - Upper 32 bits of the egress seconds stepped by the high-half increment and the lower 16 by the
+       time-of-day adder, both idle in the wrap step, with one-hot selects
+     - agr_tscalc, egress (make synth-path)
+     - 1,095 to 984
+     - 62,106
+   * - PTP view of the parser shifts only the two bytes a tag can bring into the type word
+     - eight paths
+     - 44,828 to 44,652
+     - 62,306
+   * - Checksum wraps and old-ones flag load in every cycle
+     - eight paths
+     - 44,652 to 44,480
+     - 62,159
+   * - Same-second carry of the event compare from the lead sum, seconds and upper gap equal and next from one
+       zero test each
+     - agr_event
+     - 1,244 to 1,139
+     - 62,459
+   * - Slew command steering the rate select of the amount, and the first carry-save layer of the time-of-day
+       sum only where a bias bit can be set
+     - agr_phc
+     - 3,289 to 3,217
+     - 62,369
+   * - KP_SHIFT and KI_SHIFT minimums by a decode of the shift bits, follower high counter carried in 16-bit
+       groups
+     - agr_rxcfg and agr_tfollow (four each)
+     - 844 and 4,013 to 829 and 3,973
+     - 62,495
+   * - Register read data as one AND-OR term per register, no reset on the previous ready and toggle levels
+       (low through the reset by the synchronizer), commit timer held at zero while idle
+     - agr_regs
+     - 2,443 to 2,417
+     - 62,492
+   * - Intake time of the queue folded on the low 24 bits of nanoseconds
+     - agr_tsq
+     - 4,826 to 4,811
+     - 62,488
+
+The levers below were measured and not kept, or not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Lever
+     - Reason
+   * - Correction add in 16-bit blocks with the increment
+     - 61,841 cells, but the adder into lanes 6 and 7 of R6 missed by 99 ps.
+   * - Correction window select as a two-level tree
+     - Synthesis merged its select flip-flops with the placement's and the total rose to 63,820 with a
+       negative slack of 55 ps into R6.
+   * - Editor's held descriptor, parser banks, egress seconds and time-of-day low word, event targets and PPS
+       count, follower settings copies held inverted
+     - Each made its block or the total larger, or lowered cells while raising µm².
+   * - Lanes 4 and 5 of the FCS fold from the early edit word
+     - Saves about 30 cells a path in make synth-path, but changes which lanes the editor may place direct
+       bytes on, so it needs a review, and the total of its only build rose.
+   * - FCS fold in three one-byte steps, two-byte rotation in the lane gates, tail from bytes 0 to 2
+     - The byte-serial fold missed the layout estimate by 2 ps, and the others raised the total.
+   * - Word index of the framing unit cleared outside a frame
+     - About 12 cells a path and 21 on the mean of six builds, within the spread of the draws.
+   * - Egress seconds incremented at the output, nanosecond wrap into the registers, ingress high half as one
+       plain add
+     - Larger in the merged build, or negative slack (the plain add by 218 ps).
+   * - Slew held as the amount left after the next edge, residence sum in plain or serial adders, other
+       splits of the time-of-day sum
+     - Negative slack of 7 to 100 ps, or more cells.
+   * - Gain selected before the proportional shift, other shift orders, lock kept by the locked flag
+     - Negative slack of 118 ps from the valid level, or more cells.
+   * - Read data of agr_phc and agr_event zero outside their window, keep attributes removed in the queue
+       and the counters
+     - Negative slack of 12 to 166 ps.
+   * - Resets of the toggle synchronizer of agr_regs, the epoch synchronizer of agr_top and the Gray
+       synchronizer of the follower tied off
+     - About 24, 16 and 24 cells in their blocks. Not built, because each changes the reset of a crossing and
+       needs a review, and the Gray value in reset is specified.
+
+The final run of make synth, with every kept lever merged, gives 60,461 cells, 9,970 flip-flops and 3,770
+latches, against 62,508 cells, 9,970 flip-flops and 3,766 latches before.

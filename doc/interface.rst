@@ -1195,13 +1195,13 @@ fan-out. The storage is the latch array of the register-file wrapper, 32 entries
      - Value
      - Make target
    * - agr_tsq alone
-     - 4,793 cells, 398 flip-flops, 2,263 latches, worst slack 0 ps
+     - 4,782 cells, 398 flip-flops, 2,263 latches, worst slack 0 ps
      - make synth TOP=agr_tsq SDC=syn/agr_tsq.sdc SYNTH_BLOCKS=agr_tsq
    * - agr_tsq in the default build
-     - 4,806 cells, 398 flip-flops, 2,263 latches
+     - 4,799 cells, 398 flip-flops, 2,263 latches
      - make synth
    * - Four agr_tsq_mailbox in the default build
-     - 748 cells, 312 flip-flops, 248 latches
+     - 747 cells, 312 flip-flops, 248 latches
      - make synth
 
 Besides the 2,016 storage latches and the 32 latches of their row clock gates, agr_tsq holds 398 flip-flops:

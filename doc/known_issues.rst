@@ -70,7 +70,7 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 62,508 cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports 60,461 cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
        made the queue storage a latch array. A third clocked every register group that loads on a condition
        through a gated bank (agr_bank), moved the event counters into a latch array, took the follower
@@ -87,24 +87,33 @@ figure here comes from the make target named with it.
        entries into latch banks, held the egress time-of-day operand as one nanosecond word, shared terms in
        the FCS advances, and stored the follower's error and filter inverted. Its timing repairs, carry-select
        halves in the time-of-day sum and kept selects in agr_place and agr_csum, took back part of the
-       saving (62,508). The eight paths take 44,828 cells against their budget of 40,000. Levers that were
-       measured and not kept are listed in section 10 of the design review record.
+       saving (62,508). The seventh reworked the arithmetic and selects of every unit without a change of
+       clocking or storage: the correction add increments one sum per block, the one-byte FCS fold gates its
+       first byte, the egress seconds are stepped by adders idle in the wrap step, the parser view, the event
+       compares, the slew select, the register read and the queue's intake fold were narrowed (60,461). The
+       eight paths take 43,013 cells against their budget of 40,000. Levers that were measured and not kept
+       are listed in sections 10 and 11 of the design review record. Blocks of unchanged RTL move by up to
+       about 230 cells between draws of synthesis, which is as large as most levers left.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
      - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps,
        on clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has
-       53 ps to spare (the egress correction operand from the residence counter). The synthesis tool's
-       estimate of the layout meets the clock with 6 ps to spare, on the path from the FCS start flag of an
-       egress path through the CRC network into R6. Every change of the RTL draws the cells of every block
+       94 ps to spare (the slew amount of agr_phc). The synthesis tool's estimate of the layout meets the
+       clock with 20 ps to spare, on the path from a counter latch of agr_regs through the register read to
+       o_prdata. In the draws of the last area work the estimate ranged from 1 to 22 ps to spare, and the
+       path from the FCS start flag of an egress path through the CRC network into R6 was the latest in
+       most of them. Every change of the RTL draws the cells of every block
        anew, so the result is not robust. During the sixth area attempt the paths into R6 ran between about
        −35 and +73 ps over draws of nearly the same RTL, the time-of-day sum of agr_phc between −31 and
        +154 ps before its upper half was split into kept carry-select halves (at least 231 ps over six
        draws after), and the slew amount between −6 and +164 ps. The slew amount is the one left with a
        small margin: the rate reaches its compare from a latch bank in half a cycle, and the remainder
-       through about 32 bits of carry. The layout of the one-port build meets the clock at both corners
-       (section 3).
+       through about 32 bits of carry. make synth runs one seed of synthesis. Runs at other seeds during the
+       last area work showed negative slack of up to 21.5 ps on intermediate register-file RTL, and the
+       final RTL was synthesized at the default seed only. The layout of the one-port build meets the clock
+       at both corners (section 3).
    * - Budgets of the blocks (make synth, table in the README)
      - The paths, the queue with its mailboxes and agr_phc are over their cell budgets. The flip-flop budget
-       was rebuilt from the same run and keeps no margin. The design is 30 flip-flops under the target.
+       was rebuilt from one run and keeps no margin. The design is 30 flip-flops under the target.
 
 Limits of the checks
 ====================
@@ -130,8 +139,8 @@ The checks below are narrower than their names suggest, or were not run in full.
        has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
        fail. It runs the same check on two copies of the routed netlist, one with o_pready inverted and one
        with the data input of a flip-flop behind an output inverted (o_rx_mac_ctrl[0] on the final layout),
-       and the equivalence checker refuted both with that output named, in 103 s and 75 s on the final
-       layout (190 s and 138 s, 140 s and 136 s, 146 s and 197 s, and 144 s and 157 s on earlier ones, with
+       and the equivalence checker refuted both with that output named, in 71 s and 83 s on the final
+       layout (103 s and 75 s, 190 s and 138 s, 140 s and 136 s, 146 s and 197 s, and 144 s and 157 s on earlier ones, with
        o_pps on the oldest). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
        plant a fault at the data input of a receive-path flip-flop (XOR to XNOR, AND to OR, an input stuck
        at 0), and lec-fault-xor with LEC_FAULT_INSTANCE set changed a XOR gate ten gates deep in the
@@ -187,6 +196,10 @@ The checks below are narrower than their names suggest, or were not run in full.
        at any rate, and so with a free clock ratio, the proof fails at four and five cycles, because the
        reset handshake relies on clocks of nearly equal frequency. agr_top asserts the length in
        simulation.
+   * - Long UDP/IPv6 frames in the queue test
+     - top.tsq_udp6_long sends a case frame of 65,601 bytes, beyond the longest accepted frame of 16,383
+       bytes, so part of that test checks behaviour that the specification does not promise. The frame
+       lengths of every other test are within the limit.
    * - Mailbox checks in simulation
      - The mailbox checker asserts no loss, no duplicate and order at the ports of every agr_tsq_mailbox in
        the queue testbenches and every top-level test. It waives an entry offered during a reset of either

@@ -104,18 +104,18 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
 | Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 62,508 (missed) | at most 60,000 | synth |
-| Flip-flops | 9,970, and apart from them 3,766 latches of the queue and counter storage, the latch banks and the clock gates | at most 10,000 | synth |
-| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 53 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
-| Clock by the synthesis tool's layout estimate | met with 6 ps to spare, on the path from the FCS start flag of an egress path through the CRC network into R6 | 2.56 ns | synth |
-| Layout of the one-port build | 26,752 cells, 3,785.1 µm² of cells in 7,353.4 µm² of core (51.5%), every net routed, no router DRC violation | routed, no violation | pnr |
-| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 37.7 ps (WC) and 13.0 ps (BC) | no negative slack | pnr |
-| Routed netlist against its RTL | equal (NUM_PORTS=1), in 26 s | equal | lec |
-| Planted faults in the routed netlist | inverted o_pready refuted in 103 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 75 s | refuted within 900 s | lec-fault |
+| Cells | 60,461 (missed) | at most 60,000 | synth |
+| Flip-flops | 9,970, and apart from them 3,770 latches of the queue and counter storage, the latch banks and the clock gates | at most 10,000 | synth |
+| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 94 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
+| Clock by the synthesis tool's layout estimate | met with 20 ps to spare, on the path from a counter latch of agr_regs through the register read to o_prdata | 2.56 ns | synth |
+| Layout of the one-port build | 26,671 cells, 3,766.0 µm² of cells in 7,256.5 µm² of core (51.9%), every net routed, no router DRC violation | routed, no violation | pnr |
+| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 47.0 ps (WC) and 12.6 ps (BC) | no negative slack | pnr |
+| Routed netlist against its RTL | equal (NUM_PORTS=1), in 14 s | equal | lec |
+| Planted faults in the routed netlist | inverted o_pready refuted in 71 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 83 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 96.9% of lines and 96.8% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs and agr_csum, which run at elaboration only) | 90% | coverage |
 | Cover points of the verification plan | 101 of 101 hit | every point hit | coverage |
-| Planted faults | 40 rows: 38 caught by their test, M022 and M027 waived by reasoning | caught | mutants |
+| Planted faults | 40 rows: 37 caught by their test, M055 proved equal to the product, M022 and M027 waived by reasoning | caught | mutants |
 
 The layout is made at NUM_PORTS=1 from the same SDC as the default build's synthesis, with syn/config.mk,
 because the default build is past 40,000 cells. The default build is synthesized and
@@ -131,15 +131,15 @@ are over their rows.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 44,828 | 7,240 | 7,233 (and 92 latches) |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,554 | 715 | 710 (and 2,511 latches) |
+| agr_path | 8 | 40,000 | 43,013 | 7,240 | 7,233 (and 96 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,546 | 715 | 710 (and 2,511 latches) |
 | agr_tfollow | 4 | 4,000 | 3,995 | 625 | 624 |
-| agr_phc | 1 | 3,000 | 3,302 | 570 | 566 (and 104 latches) |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,287 | 560 | 553 (and 1,005 latches) |
-| agr_event | 1 | 1,500 | 1,244 | 180 | 176 (and 54 latches) |
-| agr_top (watches, synchronizers) | 1 | 500 | 298 | 110 | 108 |
+| agr_phc | 1 | 3,000 | 3,227 | 570 | 566 (and 104 latches) |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,227 | 560 | 553 (and 1,005 latches) |
+| agr_event | 1 | 1,500 | 1,149 | 180 | 176 (and 54 latches) |
+| agr_top (watches, synchronizers) | 1 | 500 | 304 | 110 | 108 |
 | Margin | | 2,500 | | 0 | |
-| Total | | 60,000 | 62,508 | 10,000 | 9,970 |
+| Total | | 60,000 | 60,461 | 10,000 | 9,970 |
 
-The flip-flop target is met and the cell target is missed by 2,508 cells. doc/known_issues.rst gives the
+The flip-flop target is met and the cell target is missed by 461 cells. doc/known_issues.rst gives the
 attempts and the details. No release is declared while a target is missed.
