@@ -12,8 +12,10 @@
 #include <vector>
 
 #include "bench.h"
+#include "frame_bytes.h"
 
 using namespace bench;
+using namespace frame_bytes;
 
 namespace {
 
@@ -33,74 +35,7 @@ const int TRAILERS[] = {0xFFFF, 0x0000, 0x1234, 0xFFFE, 0x0001};
 // ----------------------------------------------------------------------------
 // Frame fields
 // ----------------------------------------------------------------------------
-uint16_t read16(const std::vector<uint8_t>& bytes, size_t at) {
-  return static_cast<uint16_t>((bytes[at] << 8) | bytes[at + 1]);
-}
-
-void write16(std::vector<uint8_t>& bytes, size_t at, uint16_t value) {
-  bytes[at] = static_cast<uint8_t>(value >> 8);
-  bytes[at + 1] = static_cast<uint8_t>(value);
-}
-
-void write64(std::vector<uint8_t>& bytes, size_t at, uint64_t value) {
-  for (int k = 0; k < 8; ++k) bytes[at + k] = static_cast<uint8_t>(value >> (56 - 8 * k));
-}
-
-uint64_t sum_words(const std::vector<uint8_t>& bytes, size_t at, size_t count) {
-  uint64_t sum = 0;
-  for (size_t k = 0; k < count; k += 2) {
-    const uint16_t low = k + 1 < count ? bytes[at + k + 1] : 0;
-    sum += static_cast<uint16_t>((bytes[at + k] << 8) | low);
-  }
-  return sum;
-}
-
-uint16_t fold(uint64_t sum) {
-  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
-  return static_cast<uint16_t>(sum);
-}
-
 bool is_udp4(const FrameLayout& layout) { return layout.name.rfind("udp4", 0) == 0; }
-bool is_udp6(const FrameLayout& layout) { return layout.name.rfind("udp6", 0) == 0; }
-
-// ones' complement sum over the pseudo header and the datagram, checksum field included
-uint16_t udp_sum(const std::vector<uint8_t>& bytes, const FrameLayout& layout) {
-  const size_t ip = 14 + 4 * static_cast<size_t>(layout.tags);
-  const size_t length = read16(bytes, layout.udp + 4);
-  uint64_t sum = 17 + length + sum_words(bytes, layout.udp, length);
-  sum += is_udp4(layout) ? sum_words(bytes, ip + 12, 8) : sum_words(bytes, ip + 8, 32);
-  return fold(sum);
-}
-
-// UDP checksum status: 0 absent (IPv4 zero), 1 good, 2 bad
-int udp_status(const std::vector<uint8_t>& bytes) {
-  const FrameLayout layout = frame_layout(bytes);
-  if (is_udp4(layout) && read16(bytes, layout.udp + 6) == 0) return 0;
-  return udp_sum(bytes, layout) == 0xFFFF ? 1 : 2;
-}
-
-bool fcs_good(const std::vector<uint8_t>& bytes) {
-  const size_t body = bytes.size() - 4;
-  const uint32_t crc = static_cast<uint32_t>(crc32(0L, bytes.data(), static_cast<uInt>(body)));
-  uint32_t fcs = 0;
-  for (int k = 0; k < 4; ++k) fcs |= static_cast<uint32_t>(bytes[body + k]) << (8 * k);
-  return crc == fcs;
-}
-
-// new UDP checksum (a received zero on IPv4 stays zero) and FCS
-void refresh(std::vector<uint8_t>& bytes) {
-  const FrameLayout layout = frame_layout(bytes);
-  const size_t checksum = layout.udp + 6;
-  if (is_udp6(layout) || (is_udp4(layout) && read16(bytes, checksum) != 0)) {
-    write16(bytes, checksum, 0);
-    uint16_t value = static_cast<uint16_t>(~udp_sum(bytes, layout));
-    if (value == 0) value = 0xFFFF;
-    write16(bytes, checksum, value);
-  }
-  const size_t body = bytes.size() - 4;
-  const uint32_t crc = static_cast<uint32_t>(crc32(0L, bytes.data(), static_cast<uInt>(body)));
-  for (int k = 0; k < 4; ++k) bytes[body + k] = static_cast<uint8_t>(crc >> (8 * k));
-}
 
 void set_correction(Frame& frame, uint64_t value) {
   write64(frame.bytes, frame_layout(frame.bytes).ptp + 8, value);
@@ -230,11 +165,6 @@ uint64_t field_delta(const Settings& settings, int type, bool ingress, uint64_t 
     delta += ingress ? asym : 0 - asym;
   }
   return delta;
-}
-
-// residence counter during core cycle n while the increment is the reset value
-uint64_t nominal_residence(uint64_t cycle) {
-  return static_cast<uint64_t>((static_cast<unsigned __int128>(cycle) * INCREMENT) >> 16);
 }
 
 // Egress operand R + L + H of a start placed `ahead` cycles from now. R comes from the nominal

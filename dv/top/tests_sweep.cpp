@@ -12,9 +12,11 @@
 #include <vector>
 
 #include "bench.h"
+#include "frame_bytes.h"
 #include "steps.h"
 
 using namespace bench;
+using namespace frame_bytes;
 
 namespace {
 
@@ -24,72 +26,10 @@ constexpr int REPORTED = 8;
 // ----------------------------------------------------------------------------
 // Frame bytes
 // ----------------------------------------------------------------------------
-uint16_t get16(const std::vector<uint8_t>& bytes, size_t at) {
-  return static_cast<uint16_t>((bytes[at] << 8) | bytes[at + 1]);
-}
-
-void put16(std::vector<uint8_t>& bytes, size_t at, uint16_t value) {
-  bytes[at] = static_cast<uint8_t>(value >> 8);
-  bytes[at + 1] = static_cast<uint8_t>(value);
-}
-
 uint64_t get_bytes(const std::vector<uint8_t>& bytes, size_t at, int count) {
   uint64_t value = 0;
   for (int k = 0; k < count; ++k) value = (value << 8) | bytes[at + k];
   return value;
-}
-
-void put64(std::vector<uint8_t>& bytes, size_t at, uint64_t value) {
-  for (int k = 0; k < 8; ++k) bytes[at + k] = static_cast<uint8_t>(value >> (56 - 8 * k));
-}
-
-bool ipv6(const FrameLayout& layout) { return layout.name.rfind("udp6", 0) == 0; }
-bool udp(const FrameLayout& layout) { return layout.udp != 0; }
-
-// ones' complement sum of the pseudo header and the datagram, checksum field included
-uint16_t datagram_sum(const std::vector<uint8_t>& bytes, const FrameLayout& layout) {
-  const size_t ip = 14 + 4 * static_cast<size_t>(layout.tags);
-  const size_t length = get16(bytes, layout.udp + 4);
-  uint64_t sum = 17 + length;
-  auto add = [&](size_t from, size_t count) {
-    for (size_t k = 0; k < count; k += 2) sum += (bytes[from + k] << 8) | (k + 1 < count ? bytes[from + k + 1] : 0);
-  };
-  if (ipv6(layout)) {
-    add(ip + 8, 32);
-  } else {
-    add(ip + 12, 8);
-  }
-  add(layout.udp, length);
-  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
-  return static_cast<uint16_t>(sum);
-}
-
-// 0 no checksum (IPv4 zero), 1 good, 2 bad
-int udp_status(const std::vector<uint8_t>& bytes) {
-  const FrameLayout layout = frame_layout(bytes);
-  if (!udp(layout) || layout.name.empty()) return 0;
-  if (!ipv6(layout) && get16(bytes, layout.udp + 6) == 0) return 0;
-  return datagram_sum(bytes, layout) == 0xFFFF ? 1 : 2;
-}
-
-bool fcs_good(const std::vector<uint8_t>& bytes) {
-  const size_t body = bytes.size() - 4;
-  const uint32_t crc = static_cast<uint32_t>(crc32(0L, bytes.data(), static_cast<uInt>(body)));
-  return crc == static_cast<uint32_t>(bytes[body] | bytes[body + 1] << 8 | bytes[body + 2] << 16 |
-                                      static_cast<uint32_t>(bytes[body + 3]) << 24);
-}
-
-// UDP checksum (a zero on IPv4 stays zero) and FCS made good again
-void reseal(std::vector<uint8_t>& bytes) {
-  const FrameLayout layout = frame_layout(bytes);
-  if (udp(layout) && (ipv6(layout) || get16(bytes, layout.udp + 6) != 0)) {
-    put16(bytes, layout.udp + 6, 0);
-    const uint16_t value = static_cast<uint16_t>(~datagram_sum(bytes, layout));
-    put16(bytes, layout.udp + 6, value ? value : 0xFFFF);
-  }
-  const size_t body = bytes.size() - 4;
-  const uint32_t crc = static_cast<uint32_t>(crc32(0L, bytes.data(), static_cast<uInt>(body)));
-  for (int k = 0; k < 4; ++k) bytes[body + k] = static_cast<uint8_t>(crc >> (8 * k));
 }
 
 // messageType, correctionField, twoStepFlag and, where there is one, the IPv6 trailer
@@ -99,15 +39,15 @@ Frame retype(const Frame& base, int type, uint64_t correction, int trailer = -1,
   const FrameLayout layout = frame_layout(bytes);
   bytes[layout.ptp] = static_cast<uint8_t>((bytes[layout.ptp] & 0xF0) | type);
   bytes[layout.ptp + 6] = static_cast<uint8_t>((bytes[layout.ptp + 6] & ~0x02) | (two_step ? 0x02 : 0));
-  put64(bytes, layout.ptp + 8, correction);
+  write64(bytes, layout.ptp + 8, correction);
   if (trailer >= 0 && layout.trailer >= 0) {
-    put16(bytes, static_cast<size_t>(layout.trailer), static_cast<uint16_t>(trailer));
+    write16(bytes, static_cast<size_t>(layout.trailer), static_cast<uint16_t>(trailer));
     char suffix[16];
     std::snprintf(suffix, sizeof(suffix), "_t%04x", trailer);
     frame.name += suffix;
   }
   frame.name += "_type" + std::to_string(type) + (two_step ? "_2s" : "");
-  reseal(bytes);
+  refresh(bytes);
   return frame;
 }
 
@@ -331,7 +271,7 @@ Summary check_rules(Bench& b, const std::function<std::string(const Seen&)>& key
     }
     const std::string action = action_of(frame.name);
     const bool candidate = !frame.layout.name.empty() && frame.in.size() >= 64 && (frame.in[frame.layout.ptp] & 0xF) < 4;
-    const bool udp6_dropped = ipv6(frame.layout) && !trailer_usable(frame);
+    const bool udp6_dropped = is_udp6(frame.layout) && !trailer_usable(frame);
     const bool field = candidate && writes_field(action) && !udp6_dropped;
     const bool insert = candidate && action.rfind("insert", 0) == 0 && !frame.ingress && !udp6_dropped;
     const bool error = frame.ingress && candidate && udp6_dropped &&
@@ -349,13 +289,13 @@ Summary check_rules(Bench& b, const std::function<std::string(const Seen&)>& key
       std::vector<uint8_t> in = frame.in, out = frame.out;
       const size_t body = in.size() - 4;
       const long trailer = frame.layout.trailer;
-      const bool own = action.find("+asym0") != std::string::npos && trailer >= 0 && get16(in, trailer) == 0xFFFF &&
-                       get16(out, trailer) == 0x0000;
+      const bool own = action.find("+asym0") != std::string::npos && trailer >= 0 && read16(in, trailer) == 0xFFFF &&
+                       read16(out, trailer) == 0x0000;
       if (own || frame.error_last) {
         in.resize(body);
         out.resize(body);
       }
-      if (own) put16(out, static_cast<size_t>(trailer), 0xFFFF);
+      if (own) write16(out, static_cast<size_t>(trailer), 0xFFFF);
       if (in != out) findings.add(where + "changed although the action writes no field");
       summary.unchanged++;
       continue;
@@ -603,9 +543,9 @@ const uint32_t EDGE_LATENCIES[] = {0, 1, LATENCY_MAX - 1, LATENCY_MAX};
 
 Frame zero_checksum(const Frame& base) {
   Frame frame = base;
-  put16(frame.bytes, frame_layout(frame.bytes).udp + 6, 0);
+  write16(frame.bytes, frame_layout(frame.bytes).udp + 6, 0);
   frame.name += "_zero";
-  reseal(frame.bytes);
+  refresh(frame.bytes);
   return frame;
 }
 
@@ -769,21 +709,17 @@ void test_second_wrap(Bench& b) {
 // ----------------------------------------------------------------------------
 // UDP/IPv4 checksum and UDP/IPv6 trailer values
 // ----------------------------------------------------------------------------
-uint64_t nominal_residence(uint64_t cycle) {
-  return static_cast<uint64_t>((static_cast<unsigned __int128>(cycle) * INCREMENT) >> 16);
-}
-
 // Sets the pad word before the FCS so that the checksum updated for `correction` computes to zero,
 // then makes the received checksum and the FCS good.
 void tune_pad(std::vector<uint8_t>& bytes, uint64_t correction) {
   const FrameLayout layout = frame_layout(bytes);
   const size_t pad = bytes.size() - 6;
   std::vector<uint8_t> edited = bytes;
-  put64(edited, layout.ptp + 8, correction);
-  put16(edited, layout.udp + 6, 0);
-  put16(edited, pad, 0);
-  put16(bytes, pad, static_cast<uint16_t>(0xFFFF - datagram_sum(edited, layout)));
-  reseal(bytes);
+  write64(edited, layout.ptp + 8, correction);
+  write16(edited, layout.udp + 6, 0);
+  write16(edited, pad, 0);
+  write16(bytes, pad, static_cast<uint16_t>(0xFFFF - udp_sum(edited, layout)));
+  refresh(bytes);
 }
 
 // pad frame that takes the received checksum 0xFFFF, keeping correctionField
@@ -870,11 +806,11 @@ void test_checksums(Bench& b) {
   b.final_checks.push_back([&b] {
     const int written = check_fields(b);
     const Summary summary = check_rules(b, [](const Seen& frame) {
-      const bool v6 = ipv6(frame.layout);
+      const bool v6 = is_udp6(frame.layout);
       const size_t at = v6 ? static_cast<size_t>(frame.layout.trailer) : frame.layout.udp + 6;
       char text[80];
       std::snprintf(text, sizeof(text), "%s %s in %04x out %04x", direction(frame).c_str(), v6 ? "trailer" : "checksum",
-                    get16(frame.in, at), get16(frame.out, at));
+                    read16(frame.in, at), read16(frame.out, at));
       return std::string(text);
     });
     std::map<std::string, int> classes;
@@ -899,7 +835,7 @@ void test_checksums(Bench& b) {
     int missing = 0;
     for (const Seen& frame : frames_seen(b, &missing)) {
       if (frame.name.find("csum_target") == std::string::npos) continue;
-      const uint16_t value = get16(frame.out, frame.layout.udp + 6);
+      const uint16_t value = read16(frame.out, frame.layout.udp + 6);
       if (value != 0xFFFF) findings.add(std::string(frame.ingress ? "rx" : "tx") + std::to_string(frame.port) + " '" +
                                         frame.name + "': updated checksum computes to zero but left as " +
                                         steps::hex(value));
