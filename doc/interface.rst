@@ -192,6 +192,11 @@ the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of 
 start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four bytes before it are the
 FCS. An error character is 0xFE with its control bit set.
 
+The gap from a terminate to the next start must be at least five bytes on both paths, the terminate included.
+A shorter gap is a broken stream. In such a stream a start can share the word of the terminate before it. That
+frame is then counted as one ended by a new start (section 7.1), while its FCS update and error character
+follow the terminate.
+
 Positions inside the path are counted in line offsets. The line offset of a frame byte is its frame byte index
 plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the data word,
 where data word 0 is the word after the start word. Position counters saturate at line offset 2047.
@@ -235,9 +240,9 @@ The path recognizes the layouts below. Only a frame that matches one of them and
      - Up to MAX_VLAN tags, EtherType 0x0800, version 4, IHL 5 to 15, MF clear and fragment offset zero,
        protocol 17, UDP destination port 319, PTP header after the UDP header
    * - UDP/IPv6
-     - Up to MAX_VLAN tags, EtherType 0x86DD, optionally one hop-by-hop header (next header 0, directly after
-       the fixed header) and one destination-options header (60), each at most 64 bytes, then UDP (17) with
-       destination port 319
+     - Up to MAX_VLAN tags, EtherType 0x86DD (the version field is not checked), optionally one hop-by-hop
+       header (next header 0, directly after the fixed header) and one destination-options header (60), each
+       at most 64 bytes, then UDP (17) with destination port 319
 
 A frame that holds a control character in any byte from frame byte 0 through H+3, or that ends before H+3, is
 not a candidate. The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A candidate is
@@ -368,16 +373,17 @@ leaves. In detail:
 * On UDP/IPv4 with a non-zero received checksum, the checksum edit reads the old flagField and
   correctionField, so a control character in either of them or in the four bytes after correctionField, or a
   frame that ends before correctionField plus four bytes, cancels every edit of the frame, whatever the action
-  writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only, and
-  the checksum then does not match, which matters only for a frame that already carries a control character or
-  ends early.
+  writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the originTimestamp
+  write only, and the twoStepFlag edit stays. The checksum then does not match, which matters only for a frame
+  that already carries a control character or ends early.
 * A start that enters while an earlier start word is still in the first four words of the delay line (possible
   only with runts or a broken stream) takes the descriptor of that earlier frame, which is shorter than 32
   bytes. The earlier frame is called displaced. It passes unedited and, if its bytes through H+3 had entered
-  as data as a candidate before the new start, it is counted as errored and on ingress gets the error
-  character, whatever its action. The new frame is handled normally.
+  as data as a candidate in a word before the word of the new start, it is counted as errored and on ingress
+  gets the error character, whatever its action. The new frame is handled normally.
 * A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as errored if
-  it is a candidate with a non-zero action. Fields written before the new start stay.
+  it is a candidate with a non-zero action. Fields written before the new start stay, and fields that have not
+  left the path when the new start enters may be left unwritten.
 
 A control character in a byte that no edit writes or reads and that the rules above do not name cuts nothing
 and does not change how the frame is counted. domainNumber and sequenceId are such bytes. flagField is written
@@ -404,7 +410,7 @@ counter, chosen in the order below.
      - At least one field was written
    * - skipped
      - No field written for a defined reason: QUEUE only, ingress insert decoded as pass, UDP/IPv6 without
-       a trailer
+       a trailer (also with a control character in a field, since nothing is edited)
 
 On ingress while the time is invalid, a candidate whose action needs the time writes no field and pushes no
 queue entry, even when ASYM is set. Without subtract or add such a frame leaves without its asymmetry
@@ -419,7 +425,9 @@ ingress candidate whose OP is subtract or add and whose correctionField is not w
 runt, malformed, cut field) leaves with an error character in place of its last FCS byte. This includes a
 UDP/IPv6 candidate without a trailer, which is still counted as skipped. While the port's ingress settings are
 invalid, every ingress candidate leaves that way, because its action is not known. A displaced candidate on
-ingress leaves that way too. This is the only case in which the engine writes a control character.
+ingress leaves that way too. This is the only case in which the engine writes a control character. A last FCS
+byte that is already a control character is left as it is. A frame ended by a new start has no FCS and gets no
+error character.
 
 UDP/IPv4 insertion
 ------------------
@@ -428,8 +436,9 @@ On UDP/IPv4 the UDP checksum leaves the path before the last bytes of the old or
 in some layouts, so the checksum update takes the old originTimestamp as zero in every layout. Egress
 insertion on UDP/IPv4 therefore requires a zero originTimestamp, as a one-step master builds its Sync. A frame
 whose old originTimestamp is not zero is still edited, leaves with an invalid UDP checksum and a valid FCS, is
-counted as errored and sets the ORIGIN_NONZERO interrupt cause. This deviates from the rule that checksum
-status is preserved and is listed as a known issue.
+counted as errored and sets the ORIGIN_NONZERO interrupt cause. ORIGIN_NONZERO is set only when the
+originTimestamp is written. This deviates from the rule that checksum status is preserved and is listed as a
+known issue.
 
 Checksums and FCS
 =================
