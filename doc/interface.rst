@@ -500,7 +500,8 @@ Time-of-day clock
 The time of day and the residence counter both advance by the increment at every core clock edge outside
 reset. The residence counter keeps 16 hidden fraction bits below its 2^-16 ns unit, so both advance at exactly
 the same rate. The residence counter is never written, stepped, loaded or slewed. After reset the time of day
-and the residence counter are zero and the increment is 2.56 ns (NS = 2, FRAC = 0x8F5C28F6).
+and the residence counter are zero, and cycle 1 shows one increment. The increment after reset is 2.56 ns
+(NS = 2, FRAC = 0x8F5C28F6).
 
 Cycle n below means the values visible during core cycle n, where cycle 1 follows the first rising edge at
 which i_rst_n is sampled high. A write completes at edge E, the edge that ends its APB access phase. The rules
@@ -529,12 +530,12 @@ are listed below.
      - The amount of edge E+1 and of every later edge is taken with the new rate, also while a slew runs
 
 F is the later of E+2 and the effect edge of the previous load or step plus 64. A load or step that arrives
-sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds as a 48-bit
-two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of −0.3 s is written
-as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step epoch at F and sets the
-STEP_DONE interrupt cause. A running slew adds its amount at a step edge as at any other edge. At a load edge
-the time of day is exactly the shadow time, and the slew amount of that edge is taken from the remainder
-without being added.
+sooner waits. PHC_STATUS.PENDING is set from edge E until edge F, also when F = E+2, so a load or step whose
+access phase falls in that time is refused. The step value is the shadow seconds as a 48-bit two's complement
+number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of −0.3 s is written as seconds −1 and
+nanoseconds 700,000,000. Each load or step advances the 2-bit step epoch at F and sets STEP_DONE at edge F+1.
+A running slew adds its amount at a step edge as at any other edge. At a load edge the time of day is exactly
+the shadow time, and the slew amount of that edge is taken from the remainder without being added.
 
 Egress operands
 ---------------
@@ -558,8 +559,9 @@ The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clo
 captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
 function of time. At each rising core edge R_cont equals the value that the counter takes at that edge, and
 between core edges it is linear. Once the follower is locked, every ingress operand is within 2.56 ns of its
-ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander. At offsets of 20 ppm and more the
-mean error over 200 µs of traffic is under 0.5 ns.
+ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander, at the reset gains, also while a
+PHC_INCR_NS write moves the residence rate by up to ±1,500 ppm. Other gains have no stated bound. At offsets
+of 20 ppm and more the signed mean of the error over 200 µs of traffic is under 0.5 ns.
 
 Time followers
 --------------
@@ -986,7 +988,8 @@ The strobe is controlled as listed below. E is the edge that ends the access pha
    * - STROBE_CTRL write with ARM = 1 while armed
      - No effect
    * - STROBE_CTRL write with ARM = 0
-     - Disarmed at E. A pulse that would rise at E or later is not produced, and STROBE_DISARM is not set
+     - Disarmed at E. A pulse that would rise at E or later is not produced, and STROBE_DISARM is not set. A
+       disarm in the eight cycles after a missed target may leave STROBE_DISARM unset
    * - Pulse with STROBE_PERIOD = 0
      - The strobe disarms at the pulse edge (one-shot)
    * - Pulse with STROBE_PERIOD from 32 to 10^9
@@ -1021,7 +1024,8 @@ interrupt cause one cycle later. The capture carries the time and step epoch bel
    * - Output
      - Value
    * - o_capture_time
-     - C = T_{a+1} − 1.5 × I rounded to the nearest nanosecond, as seconds 1:0 and nanoseconds
+     - C = T_{a+1} − 1.5 × I, the product truncated to 2^-8 ns, rounded to the nearest nanosecond, as seconds
+       1:0 and nanoseconds
    * - o_capture_epoch
      - The binary step epoch visible in cycle a+1
 
