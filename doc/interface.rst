@@ -155,9 +155,11 @@ i_clk. The ingress path of port p, its time follower and its settings run on i_r
 has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
 
 Every reset is synchronous and active low. The core reset must be held for at least five cycles of the
-slowest clock, and a receive reset for at least five cycles of its receive clock. A domain in reset accepts no
-transfer: a path in reset drives idles on its output and ignores its input, and the APB interface holds
-o_pready low while i_rst_n is low.
+slowest clock, and a receive reset for at least five cycles of its receive clock. Every receive clock must run
+for five of its cycles during a core reset. A port whose receive clock is stopped at any time during a core
+reset needs its receive reset held from before the clock resumes until five of its cycles after. A domain in
+reset accepts no transfer: a path in reset drives idles on its output and ignores its input, and the APB
+interface holds o_pready low while i_rst_n is low.
 
 The effect of a reset of one domain alone is given below.
 
@@ -1185,7 +1187,9 @@ section 3.
      - Clears the queue, the holding registers, the pipeline, TSQ_TIME, TSQ_DROPS and the core side of every
        mailbox. Each receive side sees the core reset through a two-stage synchronizer and drops its held
        entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
-       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
+       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted. A port
+       whose receive clock is stopped at any time during a core reset needs its receive reset held from
+       before the clock resumes until five of its cycles after.
    * - Receive, port p
      - Drops the entry in port p's mailbox and does not count it, unless the core side had copied it into its
        register before the reset reached the core side (two or three core cycles). A copied entry is queued.
