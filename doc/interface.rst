@@ -1070,7 +1070,7 @@ fields they give are listed below.
    * - Ingress path of port p
      - o_ts_valid pulse, through the port's mailbox
      - KIND 0, DIR 1, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
-     - Ingress time (section 12.3)
+     - Ingress time (section 13.3)
    * - Event input e
      - Capture pulse of agr_event
      - KIND 1, DIR 0, PORT e, TYPE, DOMAIN and SEQ_ID zero
@@ -1084,7 +1084,7 @@ Intake
 ------
 
 Each egress path and each event input has a one-entry holding register, and each ingress path has a mailbox
-(section 12.4). A source that offers an entry while its holding register still waits drops the new entry and
+(section 13.4). A source that offers an entry while its holding register still waits drops the new entry and
 counts it, and the waiting entry keeps its place. When the waiting entry is granted in the same cycle, the new
 entry takes the register.
 
@@ -1100,7 +1100,8 @@ the grant.
    * - Cycle
      - Event
    * - c, c+1
-     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1
+     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1. A
+       path raises o_ts_valid in the cycle of the frame's o_events pulse (section 11)
    * - g
      - Grant. A mailbox entry is granted in the first cycle in which its core side shows it, unless an
        earlier mailbox in the order is granted
@@ -1433,7 +1434,8 @@ The global registers are listed below.
      - RX_READY
      - RO
      - 0
-     - Receive domain of port p is out of reset (bit p)
+     - Receive domain of port p is out of reset (bit p). Falls within six core cycles after the first receive
+       edge that samples i_rx_rst_n[p] low and rises within three after the first that samples it high
    * - 15:8
      - RX_LOCKED
      - RO
@@ -1443,7 +1445,8 @@ The global registers are listed below.
      - RX_VALID
      - RO
      - 0
-     - Ingress settings of port p are valid (bit 16+p)
+     - Ingress settings of port p are valid (bit 16+p). Set before SET_COMMIT.BUSY clears on a completed
+       commit. Cleared in the cycle after RX_READY falls and at a dropped commit
 
 .. list-table:: RX_DROPPED fields
    :header-rows: 1
@@ -1457,7 +1460,9 @@ The global registers are listed below.
      - PORT
      - W1C
      - 0
-     - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings
+     - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings. A
+       receive reset sets the bit and COMMIT_DROP when the core sees RX_READY fall, so one that starts during
+       a core reset sets neither
 
 The settings shadow and commit registers are listed below. Writes to any of them, and to the follower
 registers, while SET_COMMIT.BUSY is set are refused.
