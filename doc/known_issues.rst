@@ -133,7 +133,7 @@ The checks below are narrower than their names suggest, or were not run in full.
        construction, with no negative total. The first layout of this design missed hold by 0.49 ps at the
        fast corner, on the gating check of a bank's clock gate whose latch and AND gate sat on different
        leaves of the clock tree. With hold repaired to 15 ps beyond every check the worst hold slack of the
-       final layout is 13.0 ps at the fast corner and 37.7 ps at the slow one.
+       final layout is 12.6 ps at the fast corner and 47.0 ps at the slow one.
    * - Equivalence of the routed netlist (make lec)
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
        has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
