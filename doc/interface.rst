@@ -155,9 +155,11 @@ i_clk. The ingress path of port p, its time follower and its settings run on i_r
 has the nominal frequency of the core clock and may differ from it by up to 100 ppm either way.
 
 Every reset is synchronous and active low. The core reset must be held for at least five cycles of the
-slowest clock, and a receive reset for at least five cycles of its receive clock. A domain in reset accepts no
-transfer: a path in reset drives idles on its output and ignores its input, and the APB interface holds
-o_pready low while i_rst_n is low.
+slowest clock, and a receive reset for at least five cycles of its receive clock. Every receive clock must run
+for five of its cycles during a core reset. A port whose receive clock is stopped at any time during a core
+reset needs its receive reset held from before the clock resumes until five of its cycles after. A domain in
+reset accepts no transfer: a path in reset drives idles on its output and ignores its input, and the APB
+interface holds o_pready low while i_rst_n is low.
 
 The effect of a reset of one domain alone is given below.
 
@@ -191,6 +193,11 @@ six preamble bytes (0x55) and the SFD (0xD5). Frame byte 0, the first byte of th
 the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of the next word after a lane-4
 start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four bytes before it are the
 FCS. An error character is 0xFE with its control bit set.
+
+The gap from a terminate to the next start must be at least five bytes on both paths, the terminate included.
+A shorter gap is a broken stream. In such a stream a start can share the word of the terminate before it. That
+frame is then counted as one ended by a new start (section 7.1), while its FCS update and error character
+follow the terminate.
 
 Positions inside the path are counted in line offsets. The line offset of a frame byte is its frame byte index
 plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the data word,
@@ -235,9 +242,9 @@ The path recognizes the layouts below. Only a frame that matches one of them and
      - Up to MAX_VLAN tags, EtherType 0x0800, version 4, IHL 5 to 15, MF clear and fragment offset zero,
        protocol 17, UDP destination port 319, PTP header after the UDP header
    * - UDP/IPv6
-     - Up to MAX_VLAN tags, EtherType 0x86DD, optionally one hop-by-hop header (next header 0, directly after
-       the fixed header) and one destination-options header (60), each at most 64 bytes, then UDP (17) with
-       destination port 319
+     - Up to MAX_VLAN tags, EtherType 0x86DD (the version field is not checked), optionally one hop-by-hop
+       header (next header 0, directly after the fixed header) and one destination-options header (60), each
+       at most 64 bytes, then UDP (17) with destination port 319
 
 A frame that holds a control character in any byte from frame byte 0 through H+3, or that ends before H+3, is
 not a candidate. The PTP header must have versionPTP (low nibble of byte 1) equal to 2. A candidate is
@@ -368,16 +375,17 @@ leaves. In detail:
 * On UDP/IPv4 with a non-zero received checksum, the checksum edit reads the old flagField and
   correctionField, so a control character in either of them or in the four bytes after correctionField, or a
   frame that ends before correctionField plus four bytes, cancels every edit of the frame, whatever the action
-  writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the insert only, and
-  the checksum then does not match, which matters only for a frame that already carries a control character or
-  ends early.
+  writes. The checksum edit does not read originTimestamp. A cut originTimestamp cancels the originTimestamp
+  write only, and the twoStepFlag edit stays. The checksum then does not match, which matters only for a frame
+  that already carries a control character or ends early.
 * A start that enters while an earlier start word is still in the first four words of the delay line (possible
   only with runts or a broken stream) takes the descriptor of that earlier frame, which is shorter than 32
   bytes. The earlier frame is called displaced. It passes unedited and, if its bytes through H+3 had entered
-  as data as a candidate before the new start, it is counted as errored and on ingress gets the error
-  character, whatever its action. The new frame is handled normally.
+  as data as a candidate in a word before the word of the new start, it is counted as errored and on ingress
+  gets the error character, whatever its action. The new frame is handled normally.
 * A frame that is ended by a new start instead of a terminate gets no FCS update and is counted as errored if
-  it is a candidate with a non-zero action. Fields written before the new start stay.
+  it is a candidate with a non-zero action. Fields written before the new start stay, and fields that have not
+  left the path when the new start enters may be left unwritten.
 
 A control character in a byte that no edit writes or reads and that the rules above do not name cuts nothing
 and does not change how the frame is counted. domainNumber and sequenceId are such bytes. flagField is written
@@ -404,7 +412,7 @@ counter, chosen in the order below.
      - At least one field was written
    * - skipped
      - No field written for a defined reason: QUEUE only, ingress insert decoded as pass, UDP/IPv6 without
-       a trailer
+       a trailer (also with a control character in a field, since nothing is edited)
 
 On ingress while the time is invalid, a candidate whose action needs the time writes no field and pushes no
 queue entry, even when ASYM is set. Without subtract or add such a frame leaves without its asymmetry
@@ -419,7 +427,9 @@ ingress candidate whose OP is subtract or add and whose correctionField is not w
 runt, malformed, cut field) leaves with an error character in place of its last FCS byte. This includes a
 UDP/IPv6 candidate without a trailer, which is still counted as skipped. While the port's ingress settings are
 invalid, every ingress candidate leaves that way, because its action is not known. A displaced candidate on
-ingress leaves that way too. This is the only case in which the engine writes a control character.
+ingress leaves that way too. This is the only case in which the engine writes a control character. A last FCS
+byte that is already a control character is left as it is. A frame ended by a new start has no FCS and gets no
+error character.
 
 UDP/IPv4 insertion
 ------------------
@@ -428,8 +438,9 @@ On UDP/IPv4 the UDP checksum leaves the path before the last bytes of the old or
 in some layouts, so the checksum update takes the old originTimestamp as zero in every layout. Egress
 insertion on UDP/IPv4 therefore requires a zero originTimestamp, as a one-step master builds its Sync. A frame
 whose old originTimestamp is not zero is still edited, leaves with an invalid UDP checksum and a valid FCS, is
-counted as errored and sets the ORIGIN_NONZERO interrupt cause. This deviates from the rule that checksum
-status is preserved and is listed as a known issue.
+counted as errored and sets the ORIGIN_NONZERO interrupt cause. ORIGIN_NONZERO is set only when the
+originTimestamp is written. This deviates from the rule that checksum status is preserved and is listed as a
+known issue.
 
 Checksums and FCS
 =================
@@ -491,7 +502,8 @@ Time-of-day clock
 The time of day and the residence counter both advance by the increment at every core clock edge outside
 reset. The residence counter keeps 16 hidden fraction bits below its 2^-16 ns unit, so both advance at exactly
 the same rate. The residence counter is never written, stepped, loaded or slewed. After reset the time of day
-and the residence counter are zero and the increment is 2.56 ns (NS = 2, FRAC = 0x8F5C28F6).
+and the residence counter are zero, and cycle 1 shows one increment. The increment after reset is 2.56 ns
+(NS = 2, FRAC = 0x8F5C28F6).
 
 Cycle n below means the values visible during core cycle n, where cycle 1 follows the first rising edge at
 which i_rst_n is sampled high. A write completes at edge E, the edge that ends its APB access phase. The rules
@@ -520,12 +532,12 @@ are listed below.
      - The amount of edge E+1 and of every later edge is taken with the new rate, also while a slew runs
 
 F is the later of E+2 and the effect edge of the previous load or step plus 64. A load or step that arrives
-sooner waits, and PHC_STATUS.PENDING is set while it waits. The step value is the shadow seconds as a 48-bit
-two's complement number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of −0.3 s is written
-as seconds −1 and nanoseconds 700,000,000. Each load or step advances the 2-bit step epoch at F and sets the
-STEP_DONE interrupt cause. A running slew adds its amount at a step edge as at any other edge. At a load edge
-the time of day is exactly the shadow time, and the slew amount of that edge is taken from the remainder
-without being added.
+sooner waits. PHC_STATUS.PENDING is set from edge E until edge F, also when F = E+2, so a load or step whose
+access phase falls in that time is refused. The step value is the shadow seconds as a 48-bit two's complement
+number of seconds plus the shadow nanoseconds (0 to 10^9−1), so a step of −0.3 s is written as seconds −1 and
+nanoseconds 700,000,000. Each load or step advances the 2-bit step epoch at F and sets STEP_DONE at edge F+1.
+A running slew adds its amount at a step edge as at any other edge. At a load edge the time of day is exactly
+the shadow time, and the slew amount of that edge is taken from the remainder without being added.
 
 Egress operands
 ---------------
@@ -549,8 +561,9 @@ The ideal operand is R_cont(t_c) − L − H. Here t_c is the rising receive-clo
 captured from i_rx_pcs (the edge that ends cycle s), and R_cont is the residence counter as a continuous
 function of time. At each rising core edge R_cont equals the value that the counter takes at that edge, and
 between core edges it is linear. Once the follower is locked, every ingress operand is within 2.56 ns of its
-ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander. At offsets of 20 ppm and more the
-mean error over 200 µs of traffic is under 0.5 ns.
+ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander, at the reset gains, also while a
+PHC_INCR_NS write moves the residence rate by up to ±1,500 ppm. Other gains have no stated bound. At offsets
+of 20 ppm and more the signed mean of the error over 200 µs of traffic is under 0.5 ns.
 
 Time followers
 --------------
@@ -977,7 +990,8 @@ The strobe is controlled as listed below. E is the edge that ends the access pha
    * - STROBE_CTRL write with ARM = 1 while armed
      - No effect
    * - STROBE_CTRL write with ARM = 0
-     - Disarmed at E. A pulse that would rise at E or later is not produced, and STROBE_DISARM is not set
+     - Disarmed at E. A pulse that would rise at E or later is not produced, and STROBE_DISARM is not set. A
+       disarm in the eight cycles after a missed target may leave STROBE_DISARM unset
    * - Pulse with STROBE_PERIOD = 0
      - The strobe disarms at the pulse edge (one-shot)
    * - Pulse with STROBE_PERIOD from 32 to 10^9
@@ -1012,7 +1026,8 @@ interrupt cause one cycle later. The capture carries the time and step epoch bel
    * - Output
      - Value
    * - o_capture_time
-     - C = T_{a+1} − 1.5 × I rounded to the nearest nanosecond, as seconds 1:0 and nanoseconds
+     - C = T_{a+1} − 1.5 × I, the product truncated to 2^-8 ns, rounded to the nearest nanosecond, as seconds
+       1:0 and nanoseconds
    * - o_capture_epoch
      - The binary step epoch visible in cycle a+1
 
@@ -1055,7 +1070,7 @@ fields they give are listed below.
    * - Ingress path of port p
      - o_ts_valid pulse, through the port's mailbox
      - KIND 0, DIR 1, PORT p, TYPE, DOMAIN and SEQ_ID from the frame
-     - Ingress time (section 12.3)
+     - Ingress time (section 13.3)
    * - Event input e
      - Capture pulse of agr_event
      - KIND 1, DIR 0, PORT e, TYPE, DOMAIN and SEQ_ID zero
@@ -1069,7 +1084,7 @@ Intake
 ------
 
 Each egress path and each event input has a one-entry holding register, and each ingress path has a mailbox
-(section 12.4). A source that offers an entry while its holding register still waits drops the new entry and
+(section 13.4). A source that offers an entry while its holding register still waits drops the new entry and
 counts it, and the waiting entry keeps its place. When the waiting entry is granted in the same cycle, the new
 entry takes the register.
 
@@ -1085,7 +1100,8 @@ the grant.
    * - Cycle
      - Event
    * - c, c+1
-     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1
+     - An egress o_ts_valid or capture pulse in cycle c is held from c+1 and granted at the earliest in c+1. A
+       path raises o_ts_valid in the cycle of the frame's o_events pulse (section 11)
    * - g
      - Grant. A mailbox entry is granted in the first cycle in which its core side shows it, unless an
        earlier mailbox in the order is granted
@@ -1172,7 +1188,9 @@ section 3.
      - Clears the queue, the holding registers, the pipeline, TSQ_TIME, TSQ_DROPS and the core side of every
        mailbox. Each receive side sees the core reset through a two-stage synchronizer and drops its held
        entry. The core side takes no entry from a mailbox until its receive side has shown that it saw the
-       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted.
+       reset and has left it. Entries that meet a mailbox in that time are dropped and not counted. A port
+       whose receive clock is stopped at any time during a core reset needs its receive reset held from
+       before the clock resumes until five of its cycles after.
    * - Receive, port p
      - Drops the entry in port p's mailbox and does not count it, unless the core side had copied it into its
        register before the reset reached the core side (two or three core cycles). A copied entry is queued.
@@ -1416,7 +1434,8 @@ The global registers are listed below.
      - RX_READY
      - RO
      - 0
-     - Receive domain of port p is out of reset (bit p)
+     - Receive domain of port p is out of reset (bit p). Falls within six core cycles after the first receive
+       edge that samples i_rx_rst_n[p] low and rises within three after the first that samples it high
    * - 15:8
      - RX_LOCKED
      - RO
@@ -1426,7 +1445,8 @@ The global registers are listed below.
      - RX_VALID
      - RO
      - 0
-     - Ingress settings of port p are valid (bit 16+p)
+     - Ingress settings of port p are valid (bit 16+p). Set before SET_COMMIT.BUSY clears on a completed
+       commit. Cleared in the cycle after RX_READY falls and at a dropped commit
 
 .. list-table:: RX_DROPPED fields
    :header-rows: 1
@@ -1440,7 +1460,9 @@ The global registers are listed below.
      - PORT
      - W1C
      - 0
-     - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings
+     - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings. A
+       receive reset sets the bit and COMMIT_DROP when the core sees RX_READY fall, so one that starts during
+       a core reset sets neither
 
 The settings shadow and commit registers are listed below. Writes to any of them, and to the follower
 registers, while SET_COMMIT.BUSY is set are refused.
