@@ -52,6 +52,15 @@ module tb_agr_tfollow;
   localparam int OFFSET_PPM[OFFSETS] = '{-100, -50, -20, 0, 20, 50, 100};
   localparam int MAX_REPORTS = 20;
 
+  // Wire delay on the Gray bits in the layout: the budget of the data path,
+  // and the skew bound between bits, which the skewed case spans exactly.
+  localparam longint GRAY_BUDGET = 250;
+  localparam longint GRAY_SKEW = 150;
+  localparam int GRAY_OFFSETS = 6;
+  localparam int GRAY_PPM[GRAY_OFFSETS] = '{-100, -50, -20, 20, 50, 100};
+  localparam int GRAY_PROFILES = 3;
+  localparam int GRAY_CASES = GRAY_PROFILES * GRAY_OFFSETS;
+
   // follower register values at reset, as the specification gives them
   localparam tf_cfg_t CFG_SPEC = '{
       kp_shift: 5'd6,
@@ -96,6 +105,7 @@ module tb_agr_tfollow;
   logic      watch_locked;
   logic      lock_lost;
   logic      rx_core_rst_n;
+  res_gray_t follow_gray;
 
   // The port's settings crossing gives the follower the core reset level
   // through a two-stage synchronizer, and the settings in the receive domain.
@@ -114,7 +124,7 @@ module tb_agr_tfollow;
       .i_clk       (rx_clk),
       .i_rst_n     (rx_rst_n),
       .i_core_rst_n(rx_core_rst_n),
-      .i_res_gray  (res_gray),
+      .i_res_gray  (follow_gray),
       .i_cfg       (cfg),
       .i_cfg_valid (1'b1),
       .i_kp_copy   (cfg.kp_shift),
@@ -145,6 +155,7 @@ module tb_agr_tfollow;
   // ==========================================================================
   int    errors;
   string phase;
+  string phase_note;
 
   function automatic void fail(input string message);
     errors++;
@@ -214,6 +225,31 @@ module tb_agr_tfollow;
   end
 
   // ==========================================================================
+  // Gray bits with a wire delay
+  // ==========================================================================
+  // Each bit is a transport delay of its own. Cases without a delay take the
+  // register output directly, as the rest of the test does.
+  longint gray_delay[RES_GRAY_W];
+  bit     gray_delayed;
+  logic   gray_wire[RES_GRAY_W];
+
+  for (genvar index = 0; index < RES_GRAY_W; index++) begin : g_gray_wire
+    always @(res_gray[index]) gray_wire[index] <= #(gray_delay[index]) res_gray[index];
+    assign follow_gray[index] = gray_delayed ? gray_wire[index] : res_gray[index];
+  end
+
+  // mean delay of the compared count, from the share of steps that toggle
+  // each Gray bit
+  function automatic real gray_mean_delay();
+    real sum;
+    sum = 0.0;
+    for (int index = 0; index < RES_GRAY_W; index++) begin
+      sum += real'(gray_delay[index]) / real'(longint'(1) << ((index == RES_GRAY_W - 1) ? index : index + 1));
+    end
+    return sum;
+  endfunction
+
+  // ==========================================================================
   // Receive clock: offset, slow wander, stops and phase steps
   // ==========================================================================
   real    rx_ppm;
@@ -274,6 +310,7 @@ module tb_agr_tfollow;
   real    measure_sum;
   real    measure_abs;
   real    measure_worst;
+  real    measure_mean;
 
   function automatic real follow_error_ns();
     longint since;
@@ -593,6 +630,7 @@ module tb_agr_tfollow;
     end
     mean = measure_sum / real'(measure_count);
     mean_abs = measure_abs / real'(measure_count);
+    measure_mean = mean;
     $display("  offset %0d ppm over %0d us: worst %0.3f ns, mean %0.3f ns, mean magnitude %0.3f ns, %0d cycles",
              ppm, ticks / TICKS_PER_US, measure_worst, mean, mean_abs, measure_count);
     if (check_mean && (mean > MEAN_LIMIT_NS || mean < -MEAN_LIMIT_NS)) begin
@@ -604,7 +642,7 @@ module tb_agr_tfollow;
   task automatic run_offset(input int ppm, input longint stretch);
     int lost_before;
     bit was_locked;
-    phase = $sformatf("offset %0d ppm", ppm);
+    phase = $sformatf("offset %0d ppm%s", ppm, phase_note);
     was_locked = watch_locked;
     lost_before = n_lost;
     rx_reset_begin();
@@ -722,12 +760,86 @@ module tb_agr_tfollow;
     expect_lost(lost_before, 0, what);
   endtask
 
+  // Every offset again with a wire delay on the Gray bits, measured against
+  // the undelayed model counter. The bounds of the specification must hold
+  // with the delay included.
+  string gray_name       [GRAY_CASES];
+  int    gray_case_ppm   [GRAY_CASES];
+  real   gray_case_delay [GRAY_CASES];
+  real   gray_case_worst [GRAY_CASES];
+  real   gray_case_mean  [GRAY_CASES];
+  int    gray_cases;
+
+  task automatic set_gray_profile(input int profile, output string name);
+    int low_bit;
+    int high_bit;
+    foreach (gray_delay[index]) gray_delay[index] = 0;
+    case (profile)
+      0: begin
+        gray_delayed = 1'b0;
+        name = "no delay";
+      end
+      1: begin
+        gray_delayed = 1'b1;
+        foreach (gray_delay[index]) gray_delay[index] = GRAY_BUDGET;
+        name = $sformatf("%0d ps on every bit", GRAY_BUDGET);
+      end
+      default: begin
+        // one bit at each end of the skew bound, the others drawn between
+        gray_delayed = 1'b1;
+        foreach (gray_delay[index]) begin
+          gray_delay[index] = GRAY_BUDGET - GRAY_SKEW + longint'(pick(0, int'(GRAY_SKEW)));
+        end
+        low_bit = pick(0, 2);
+        high_bit = (low_bit + pick(1, 2)) % 3;
+        gray_delay[low_bit] = GRAY_BUDGET - GRAY_SKEW;
+        gray_delay[high_bit] = GRAY_BUDGET;
+        name = $sformatf("%0d to %0d ps, bit %0d low, bit %0d high", GRAY_BUDGET - GRAY_SKEW,
+                         GRAY_BUDGET, low_bit, high_bit);
+      end
+    endcase
+  endtask
+
+  function automatic string signed_text(input string text, input bit negative);
+    return negative ? text : {"+", text};
+  endfunction
+
+  task automatic run_gray_delays(input longint stretch, input bit one_offset, input int only_ppm);
+    string name;
+    for (int profile = 0; profile < GRAY_PROFILES; profile++) begin
+      set_gray_profile(profile, name);
+      phase_note = $sformatf(", Gray delay %s", name);
+      $display("  Gray delay %s, mean %0.1f ps", name, gray_mean_delay());
+      for (int offset = 0; offset < GRAY_OFFSETS; offset++) begin
+        if (one_offset && GRAY_PPM[offset] != only_ppm) continue;
+        run_offset(GRAY_PPM[offset], stretch);
+        gray_name[gray_cases] = name;
+        gray_case_ppm[gray_cases] = GRAY_PPM[offset];
+        gray_case_delay[gray_cases] = gray_mean_delay();
+        gray_case_worst[gray_cases] = measure_worst;
+        gray_case_mean[gray_cases] = measure_mean;
+        gray_cases++;
+      end
+    end
+    gray_delayed = 1'b0;
+    foreach (gray_delay[index]) gray_delay[index] = 0;
+    phase_note = "";
+
+    $display("tb_agr_tfollow: Gray delay cases, error against the undelayed counter");
+    for (int index = 0; index < gray_cases; index++) begin
+      $display("  %-38s mean delay %5.1f ps, %s ppm: worst %0.3f ns, mean %6s ns", gray_name[index],
+               gray_case_delay[index], signed_text($sformatf("%0d", gray_case_ppm[index]), gray_case_ppm[index] < 0),
+               gray_case_worst[index], signed_text($sformatf("%0.3f", gray_case_mean[index]), gray_case_mean[index] < 0.0));
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
     int order[OFFSETS];
     int ppm;
+    bit one_offset;
     longint stretch;
     seed_random();
     errors = 0;
@@ -753,6 +865,11 @@ module tb_agr_tfollow;
     grant_wait = 0;
     heartbeat_time = 0;
     lock_rise_time = 0;
+    gray_delayed = 1'b0;
+    foreach (gray_delay[index]) gray_delay[index] = 0;
+    gray_cases = 0;
+    measure_mean = 0.0;
+    phase_note = "";
     follow_locked_history = '0;
     follow_req_history = '0;
     hold_low_cycles = 0;
@@ -799,7 +916,8 @@ module tb_agr_tfollow;
       order[index] = order[other];
       order[other] = swap;
     end
-    if ($value$plusargs("offset=%d", ppm)) begin
+    one_offset = $value$plusargs("offset=%d", ppm);
+    if (one_offset) begin
       run_offset(ppm, stretch);
     end else begin
       foreach (order[index]) run_offset(OFFSET_PPM[order[index]], stretch);
@@ -827,10 +945,14 @@ module tb_agr_tfollow;
     gains_in_lock(CFG_FAST, "faster loop settings in lock");
     gains_in_lock(CFG_SPEC, "reset loop settings in lock");
 
+    // wire delay on the Gray bits
+    run_gray_delays(stretch, one_offset, ppm);
+
     // every case the test must reach
     phase = "end";
     if (n_holds < 2) fail($sformatf("only %0d holds", n_holds));
     if (n_grants_waited == 0) fail("no snapshot grant was delayed");
+    if (!one_offset && gray_cases != GRAY_CASES) fail($sformatf("only %0d Gray delay cases", gray_cases));
     if (n_falls != n_lost) fail($sformatf("%0d falls of RX_LOCKED, %0d lock_lost", n_falls, n_lost));
     $display("tb_agr_tfollow: %0d receive cycles, %0d checked in lock, worst %0.3f ns, %0d lock_lost, %0d holds, %0d snapshots",
              rx_cycles, n_checked, worst_ns, n_lost, n_holds, n_grants);
