@@ -82,6 +82,11 @@ TOP_SWEEP_TESTS := sweep_layout_egress sweep_layout_ingress sweep_end_lanes swee
 
 TOP_TESTS += $(TOP_SWEEP_TESTS)
 
+# follower accuracy across steps of the residence rate (tests_rate.cpp)
+TOP_RATE_TESTS := time_rate_step
+
+TOP_TESTS += $(TOP_RATE_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
