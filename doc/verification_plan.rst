@@ -126,6 +126,16 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
      - time_accuracy_a, time_accuracy_b, time_accuracy_wander, time_residence, time_ingress,
        time_unlocked, time_clock_stop, tb_agr_tfollow
      - action.ingress.typeT.subtract
+   * - Follower time with a wire delay on the residence counter Gray bits, 250 ps on every bit and 100 to
+       250 ps from bit to bit, at −100, −50, −20, 20, 50 and 100 ppm for 200 µs each, against the undelayed
+       counter, with the worst error and the signed mean of each case printed
+     - tb_agr_tfollow
+     - (none)
+   * - Ingress operands of locked followers while PHC_INCR_NS writes in traffic move the residence rate
+       by +1,500 ppm, back, by −1,500 ppm and back, at the reset gains and receive offsets of −100 to
+       100 ppm, with RX_LOCKED and LOCK_LOST read throughout
+     - time_rate_step
+     - action.ingress.typeT.subtract
    * - Time-of-day clock
      - apb_basic, phc_step, second_rollover, time_of_day, tb_agr_phc
      - irq.step_done
