@@ -82,6 +82,12 @@ TOP_SWEEP_TESTS := sweep_layout_egress sweep_layout_ingress sweep_end_lanes swee
 
 TOP_TESTS += $(TOP_SWEEP_TESTS)
 
+# receive resets at a frame's last word, core resets during a commit (tests_reset_edge.cpp)
+TOP_RESET_EDGE_TESTS := rx_reset_term rx_reset_sweep0 rx_reset_sweep2 core_reset_commit \
+                        core_reset_aligned core_reset_skewed
+
+TOP_TESTS += $(TOP_RESET_EDGE_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
