@@ -308,6 +308,7 @@ void test_rx_reset_sweep(Bench& b, int port) {
 struct CommitTrial {
   int port = 0;
   int offset = 3;
+  uint64_t lead_fs = 0;       // receive edge ahead of the core edge, 0 to leave the phase
   uint64_t go_edge = 0;       // core edge E
   uint64_t reset_edge = 0;    // first core edge that sampled the reset low
   uint32_t first_status = 0;  // PORT_STATUS in the first cycle after the reset
@@ -323,19 +324,18 @@ struct CommitTrial {
 constexpr int FRAMES_INVALID = 4;
 constexpr int FRAMES_EDITED = 3;
 
-// Every receive clock's rising edges are placed 1 ps ahead of the core clock's. The bench evaluates
-// edges of equal time one after the other, so the lead makes the receive flops take the core values of
-// before the shared edge, as they do at equal edges.
+// A receive clock's rising edge is placed lead_fs ahead of the core clock's. The bench evaluates edges of
+// equal time one after the other, so clocks count as aligned with a lead of 1 ps, at which the receive
+// flops take the core values of before the shared edge, as they do at equal edges.
 constexpr uint64_t ALIGN_LEAD_FS = 1000;
 
-void align_clocks(Bench& b) {
-  for (int port = 0; port < NUM_PORTS; ++port) {
-    const PathState& path = b.path(true, port);
-    const uint64_t cycle = path.cycle;
-    b.run_until([&] { return path.cycle != cycle; }, 10);
-    const uint64_t phase = b.now_fs() % CORE_PERIOD_FS;
-    b.stop_rx(port, (2 * CORE_PERIOD_FS - phase - ALIGN_LEAD_FS) % CORE_PERIOD_FS);
-  }
+void set_lead(Bench& b, int port, uint64_t lead_fs) {
+  const PathState& path = b.path(true, port);
+  const uint64_t cycle = path.cycle;
+  b.run_until([&] { return path.cycle != cycle; }, 10);
+  const uint64_t phase = b.now_fs() % CORE_PERIOD_FS;
+  const uint64_t stop = (3 * CORE_PERIOD_FS - phase - lead_fs) % CORE_PERIOD_FS;
+  if (stop != 0) b.stop_rx(port, stop);
 }
 
 struct Outcome {
@@ -404,6 +404,7 @@ void run_commit_trial(Bench& b, CommitTrial& trial, const Pools& pools, size_t n
   const std::string what = "core reset trial " + std::to_string(number) + ", port " + std::to_string(port);
   PathState& path = b.path(true, port);
   b.quiesce(40);
+  if (trial.lead_fs != 0) set_lead(b, port, trial.lead_fs);
 
   // reset request at the pre-edge step of edge E + offset - 1, and the first edge that samples it low
   uint64_t arm_edge = 0;
@@ -416,7 +417,8 @@ void run_commit_trial(Bench& b, CommitTrial& trial, const Pools& pools, size_t n
 
   // GO with settings B; the access phase ends at edge E, three edges after the request
   b.write_shadow(port, tx_of(settings_b), settings_b);
-  std::printf("%s: GO, core reset first sampled low %d edges after it\n", what.c_str(), trial.offset);
+  std::printf("%s: receive edge %.3f ns ahead of the core edge, GO, core reset first sampled low %d edges "
+              "after it\n", what.c_str(), static_cast<double>(trial.lead_fs) * 1e-6, trial.offset);
   std::fflush(stdout);
   trial.go_edge = b.core_cycle() + 3;
   arm_edge = trial.go_edge + trial.offset - 1;
@@ -478,8 +480,8 @@ void run_commit_trial(Bench& b, CommitTrial& trial, const Pools& pools, size_t n
 void check_commit_trial(Bench& b, const CommitTrial& trial, size_t number) {
   const int port = trial.port;
   char label[160];
-  std::snprintf(label, sizeof(label), "core reset trial %zu, port %d, reset first sampled low at E+%d", number,
-                port, trial.offset);
+  std::snprintf(label, sizeof(label), "core reset trial %zu, port %d, receive edge %.3f ns ahead, reset first "
+                "sampled low at E+%d", number, port, static_cast<double>(trial.lead_fs) * 1e-6, trial.offset);
   const std::string what = label;
   const Settings settings_a = rx_a();
 
@@ -543,14 +545,10 @@ void check_commit_trial(Bench& b, const CommitTrial& trial, size_t number) {
   }
 }
 
-enum class Clocks { ALIGNED, SKEWED };
-
-void run_commit_trials(Bench& b, std::vector<CommitTrial> plan, Clocks clocks) {
-  if (clocks == Clocks::SKEWED) {
+void run_commit_trials(Bench& b, std::vector<CommitTrial> plan, bool skewed) {
+  if (skewed) {
     const double ppm[] = {60, -85, 25, -40, 95, -15, 70, -55};
     for (int port = 0; port < NUM_PORTS; ++port) b.set_rx_ppm(port, ppm[port % 8]);
-  } else {
-    align_clocks(b);
   }
   b.run_core(24);
   b.expect_read(REG_ID, ID_VALUE, "ID after reset");
@@ -574,21 +572,29 @@ void test_core_reset_commit(Bench& b) {
   CommitTrial trial;
   trial.port = 0;
   trial.offset = 3;
-  run_commit_trials(b, {trial}, Clocks::ALIGNED);
+  trial.lead_fs = ALIGN_LEAD_FS;
+  run_commit_trials(b, {trial}, false);
 }
 
 // E+1 to E+8; an access cannot end at an edge that samples the reset low, so E itself is not a case
 constexpr int COMMIT_FIRST = 1, COMMIT_LAST = 8;
 
-void test_core_reset_sweep(Bench& b, Clocks clocks) {
+// aligned clocks, or receive clocks off by up to 95 ppm at four phases against the core clock
+void test_core_reset_sweep(Bench& b, bool skewed) {
+  const uint64_t aligned[] = {ALIGN_LEAD_FS};
+  const uint64_t phases[] = {320000, 960000, 1600000, 2240000};
   std::vector<CommitTrial> plan;
   for (int offset = COMMIT_FIRST; offset <= COMMIT_LAST; ++offset) {
-    CommitTrial trial;
-    trial.port = static_cast<int>(plan.size()) % NUM_PORTS;
-    trial.offset = offset;
-    plan.push_back(trial);
+    for (uint64_t lead : skewed ? std::vector<uint64_t>(std::begin(phases), std::end(phases))
+                                : std::vector<uint64_t>(std::begin(aligned), std::end(aligned))) {
+      CommitTrial trial;
+      trial.port = static_cast<int>(plan.size()) % NUM_PORTS;
+      trial.offset = offset;
+      trial.lead_fs = lead;
+      plan.push_back(trial);
+    }
   }
-  run_commit_trials(b, plan, clocks);
+  run_commit_trials(b, plan, skewed);
 }
 
 const RegisterTest registered[] = {
@@ -596,8 +602,8 @@ const RegisterTest registered[] = {
     {"rx_reset_sweep0", [](Bench& b) { test_rx_reset_sweep(b, 0); }},
     {"rx_reset_sweep2", [](Bench& b) { test_rx_reset_sweep(b, 2 % NUM_PORTS); }},
     {"core_reset_commit", test_core_reset_commit},
-    {"core_reset_aligned", [](Bench& b) { test_core_reset_sweep(b, Clocks::ALIGNED); }},
-    {"core_reset_skewed", [](Bench& b) { test_core_reset_sweep(b, Clocks::SKEWED); }},
+    {"core_reset_aligned", [](Bench& b) { test_core_reset_sweep(b, false); }},
+    {"core_reset_skewed", [](Bench& b) { test_core_reset_sweep(b, true); }},
 };
 
 }  // namespace
