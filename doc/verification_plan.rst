@@ -227,6 +227,16 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
        time and STEP bit
      - meet_step_insert
      - irq.tsq_push
+   * - Receive reset first sampled from eight cycles before to three cycles after the cycle in which a
+       frame's terminate leaves, for edited, skipped and errored frames of several layouts in both start lanes
+       on two ports, each counter of every port read after it and one in the first core cycle after it
+     - rx_reset_term, rx_reset_sweep0, rx_reset_sweep2
+     - reset.rx.mid_traffic
+   * - Core reset first sampled one to eight core edges after the GO access, while the ingress part is
+       copied, with aligned receive clocks and with receive clocks off by up to 95 ppm at four phases,
+       then invalid settings until a new commit and frames edited with it
+     - core_reset_commit, core_reset_aligned, core_reset_skewed
+     - reset.core.access_first_cycle
 
 Cover points
 ============
