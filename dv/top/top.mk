@@ -82,6 +82,11 @@ TOP_SWEEP_TESTS := sweep_layout_egress sweep_layout_ingress sweep_end_lanes swee
 
 TOP_TESTS += $(TOP_SWEEP_TESTS)
 
+# frames cut short and the frames after them (tests_cut.cpp)
+TOP_CUT_TESTS := cut_next_ingress cut_next_egress cut_superseded_udp
+
+TOP_TESTS += $(TOP_CUT_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
@@ -145,6 +150,13 @@ $(TOP_CASES)/.done: $(TOP_CASES)/.sweep
 $(TOP_CASES)/.sweep: dv/tests/cases/sweep_frames.py dv/tests/cases/ptp_frames.py
 	@mkdir -p $(TOP_CASES)
 	$(TOP_PYTHON) dv/tests/cases/sweep_frames.py --out $(TOP_CASES)
+	@touch $@
+
+$(TOP_CASES)/.done: $(TOP_CASES)/.cut
+
+$(TOP_CASES)/.cut: dv/tests/cases/cut_frames.py dv/tests/cases/ptp_frames.py
+	@mkdir -p $(TOP_CASES)
+	$(TOP_PYTHON) dv/tests/cases/cut_frames.py --out $(TOP_CASES)
 	@touch $@
 
 # ----------------------------------------------------------------------------
