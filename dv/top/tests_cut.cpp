@@ -3,6 +3,7 @@
 // ============================================================================
 #include <zlib.h>
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <map>
@@ -35,7 +36,9 @@ const char* const COUNT_NAMES[] = {"not counted", "edited", "skipped", "errored"
 // Frames
 // ----------------------------------------------------------------------------
 Frame find(const std::string& set, const std::string& name) {
-  for (const Frame& frame : load_frames(set)) {
+  static std::map<std::string, std::vector<Frame>> sets;
+  if (!sets.count(set)) sets[set] = load_frames(set);
+  for (const Frame& frame : sets[set]) {
     if (frame.name == name) return frame;
   }
   std::fprintf(stderr, "FAIL: frame %s not in set %s\n", name.c_str(), set.c_str());
@@ -556,6 +559,141 @@ void runt_case(Run& run, bool ingress, int port) {
 }
 
 // ----------------------------------------------------------------------------
+// Sweeps
+// ----------------------------------------------------------------------------
+const char* const CLASSES[] = {"udp6", "udp4", "l2"};
+const char* const CLASS_NAMES[] = {"UDP/IPv6", "UDP/IPv4", "L2"};
+constexpr long CUT_WORD = 12;                    // data word of the terminate
+const long TRAILER_LANES[] = {0, 3, 6, 1};       // lane of the trailer, one to four words on
+constexpr long TRAILER_FIRST = 106;              // lowest trailer byte of the long frames, untagged
+
+struct Spread {
+  int paths = 0;
+  int port() { return paths++ % NUM_PORTS; }
+};
+
+std::string lane_text(int lane4) { return lane4 ? "lane 4" : "lane 0"; }
+
+// Cut frame ended by a terminate in every lane of data word 12, its trailer one to four words on, in
+// both start lanes, untagged and tagged. Each meets the second frame of every class in both start
+// lanes at the minimum gap, and one more a word later.
+void cut_sweep(Run& run, bool ingress, Spread& spread) {
+  int index = 0;
+  for (int tagged = 0; tagged < 2; ++tagged) {
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      for (int lane = 0; lane < 8; ++lane) {
+        for (int ahead = 1; ahead <= 4; ++ahead) {
+          const long shift = lane4 ? 4 : 0;
+          const long end = 8 * CUT_WORD + lane - shift;
+          const long word = CUT_WORD + ahead;
+          const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
+          const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
+          if ((trailer + shift) / 8 != word) continue;
+          for (int round = 0; round < 7; ++round) {
+            const int cls = round < 6 ? round % 3 : index % 3;
+            const int next_lane4 = round < 6 ? round / 3 : (index / 3) % 2;
+            const int next_tagged = (index + round) % 2;
+            const int gap = round < 6 ? 0 : 8;
+            const int type = (index + round) % 4;
+            Pair pair;
+            pair.ingress = ingress;
+            pair.port = spread.port();
+            pair.first_count = ERRORED;
+            pair.first_written = true;
+            char text[300];
+            std::snprintf(text, sizeof(text),
+                          "%s port %d: UDP/IPv6%s from %s, trailer at frame byte %ld (data word %ld), terminate at "
+                          "frame byte %ld (lane %d of data word %ld), then %s%s type %d from %s at %s",
+                          direction_name(ingress).c_str(), pair.port, tagged ? " tagged" : "", lane_text(lane4).c_str(),
+                          trailer, word, end, lane, CUT_WORD, CLASS_NAMES[cls], next_tagged ? " tagged" : "", type,
+                          lane_text(next_lane4).c_str(), gap ? "the minimum gap and a word" : "the minimum gap");
+            pair.stimulus = text;
+            send_pair(run, pair, long_frame(tagged != 0, trailer), lane4, end,
+                      next_frame(CLASSES[cls], next_tagged != 0, type), next_lane4, gap);
+          }
+          index++;
+        }
+      }
+    }
+  }
+}
+
+// Cut frame ended by the second frame's start at line offsets 88 to 104, after its correctionField
+// entered, with its trailer one to four words after the start's word
+void start_sweep(Run& run, bool ingress, Spread& spread) {
+  int index = 0;
+  for (int tagged = 0; tagged < 2; ++tagged) {
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      for (long offset = 88; offset <= 104; offset += 4) {
+        for (int ahead = 1; ahead <= 4; ++ahead) {
+          const long shift = lane4 ? 4 : 0;
+          const long at = offset - shift;
+          const long header = 62 + (tagged ? 4 : 0);
+          const long word = offset / 8 + ahead;
+          const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
+          const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
+          if ((trailer + shift) / 8 != word) continue;
+          for (int cls = 0; cls < 3; ++cls) {
+            const int next_tagged = (index + cls) % 2;
+            const int type = (index + cls) % 4;
+            Pair pair;
+            pair.ingress = ingress;
+            pair.port = spread.port();
+            pair.by_start = true;
+            pair.first_count = ERRORED;
+            // the four bytes after correctionField must have entered as data
+            pair.first_written = at >= header + 20;
+            char text[300];
+            std::snprintf(text, sizeof(text),
+                          "%s port %d: UDP/IPv6%s from %s, trailer at frame byte %ld (data word %ld), ended at frame "
+                          "byte %ld by the start of %s%s type %d",
+                          direction_name(ingress).c_str(), pair.port, tagged ? " tagged" : "", lane_text(lane4).c_str(),
+                          trailer, word, at, CLASS_NAMES[cls], next_tagged ? " tagged" : "", type);
+            pair.stimulus = text;
+            send_cut_by_start(run, pair, long_frame(tagged != 0, trailer), lane4, at,
+                              next_frame(CLASSES[cls], next_tagged != 0, type));
+          }
+          index++;
+        }
+      }
+    }
+  }
+}
+
+// UDP runts that end at H+4 to H+13, each followed by a whole frame of its class at the earliest start
+// that the minimum gap of 8 bytes allows. That start is in the next word unless the terminate is in
+// lanes 5 to 7.
+void runt_sweep(Run& run, bool ingress, int cls, Spread& spread, int* sent) {
+  const long header = cls == 0 ? 62 : 42;
+  for (int lane4 = 0; lane4 < 2; ++lane4) {
+    for (long past = 4; past <= 13; ++past) {
+      const long shift = lane4 ? 4 : 0;
+      const long end = header + past;
+      const long earliest = ((end + shift + 8 + 3) / 4) * 4;
+      const int next_lane4 = earliest % 8 == 4 ? 1 : 0;
+      const int type = static_cast<int>(past % 4);
+      Pair pair;
+      pair.ingress = ingress;
+      pair.port = spread.port();
+      pair.first_count = ERRORED;
+      pair.first_written = false;
+      pair.first_error = ingress;
+      pair.distance = static_cast<int>(earliest / 8 + 1);
+      char text[300];
+      std::snprintf(text, sizeof(text),
+                    "%s port %d: %s from %s, terminate at frame byte %ld (H+%ld, lane %ld), next start in %s of "
+                    "data word %ld",
+                    direction_name(ingress).c_str(), pair.port, CLASS_NAMES[cls], lane_text(lane4).c_str(), end, past,
+                    (end + shift) % 8, lane_text(next_lane4).c_str(), earliest / 8);
+      pair.stimulus = text;
+      send_pair(run, pair, next_frame(CLASSES[cls], false, type), lane4, end,
+                next_frame(CLASSES[cls], false, (type + 1) % 4), next_lane4, 0, true);
+      ++*sent;
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Tests
 // ----------------------------------------------------------------------------
 void start(Bench& b, Run& run, bool ingress, bool egress, bool queue) {
@@ -577,17 +715,31 @@ void test_cut_next(Bench& b, bool ingress) {
   auto run = std::make_shared<Run>(b);
   start(b, *run, ingress, !ingress, false);
   cut_case(*run, ingress, 0);
+  b.quiesce();
+  Spread spread;
+  cut_sweep(*run, ingress, spread);
+  start_sweep(*run, ingress, spread);
   finish_run(b, run);
 }
 
+// The queue holds 32 entries, so it is drained after every batch of runt pairs.
 void test_cut_superseded(Bench& b) {
   auto run = std::make_shared<Run>(b);
   auto queue = std::make_shared<QueueCheck>(b);
   start(b, *run, true, true, true);
   runt_case(*run, true, 0);
-  runt_case(*run, false, 0);
+  runt_case(*run, false, 1 % NUM_PORTS);
   b.quiesce();
   queue->drain();
+  Spread spread;
+  for (int ingress = 1; ingress >= 0; --ingress) {
+    for (int cls = 0; cls < 2; ++cls) {
+      int sent = 0;
+      runt_sweep(*run, ingress != 0, cls == 0 ? 1 : 0, spread, &sent);
+      b.quiesce();
+      queue->drain();
+    }
+  }
   finish_run(b, run);
   b.final_checks.push_back([queue] { queue->check(); });
 }
