@@ -119,6 +119,20 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
    * - The shortest frame of each layout back to back at line rate, with every start lane policy
      - sweep_line_rate
      - lane.DIR.0, lane.DIR.4
+   * - A UDP/IPv6 frame cut before its trailer and the whole frame after it. The cut frame ends with a
+       terminate in each lane of data word 12, its trailer one to four words on, from both start lanes,
+       with and without a tag, or ends at the next start after its correctionField entered. The next frame
+       is L2, UDP/IPv4 or UDP/IPv6, tagged or not, in both start lanes at the minimum gap and one word more.
+       Each next frame must match the model bit for bit with a good UDP checksum and FCS, each cut frame
+       must keep its correctionField edit and FCS status, and the counters must rise as the counting rules
+       give
+     - cut_next_ingress, cut_next_egress
+     - count.DIR.errored, udp6.DIR.odd_trailer
+   * - UDP/IPv4 and UDP/IPv6 runts ending at H+4 to H+13 from both start lanes, each followed by a whole
+       frame at the earliest start after the minimum gap, in both directions, with output, counters and
+       queue entries checked against the model
+     - cut_superseded_udp
+     - count.DIR.errored, count.DIR.edited
    * - FCS update
      - bad_fcs, every top-level test (zlib and tshark), tb_agr_fcs
      - (every edited frame)
