@@ -93,6 +93,11 @@ TOP_RESET_EDGE_TESTS := rx_reset_term rx_reset_sweep0 rx_reset_sweep2 core_reset
 
 TOP_TESTS += $(TOP_RESET_EDGE_TESTS)
 
+# frames cut short and the frames after them (tests_cut.cpp)
+TOP_CUT_TESTS := cut_next_ingress cut_next_egress cut_superseded_udp
+
+TOP_TESTS += $(TOP_CUT_TESTS)
+
 # tests that the regression also runs under plain Verilator
 TOP_VERILATOR_TESTS := line_rate random_1 reset_rx0
 
@@ -156,6 +161,13 @@ $(TOP_CASES)/.done: $(TOP_CASES)/.sweep
 $(TOP_CASES)/.sweep: dv/tests/cases/sweep_frames.py dv/tests/cases/ptp_frames.py
 	@mkdir -p $(TOP_CASES)
 	$(TOP_PYTHON) dv/tests/cases/sweep_frames.py --out $(TOP_CASES)
+	@touch $@
+
+$(TOP_CASES)/.done: $(TOP_CASES)/.cut
+
+$(TOP_CASES)/.cut: dv/tests/cases/cut_frames.py dv/tests/cases/ptp_frames.py
+	@mkdir -p $(TOP_CASES)
+	$(TOP_PYTHON) dv/tests/cases/cut_frames.py --out $(TOP_CASES)
 	@touch $@
 
 # ----------------------------------------------------------------------------
