@@ -1,5 +1,5 @@
 # ============================================================================
-# agr_top.sdc: clocks and port timing of agr_top
+# agr_top.sdc: clocks, port timing and crossings of agr_top
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -12,6 +12,10 @@ set output_max     512
 set output_min     20
 set clock_margin   20
 set gate_margin    20
+set gray_max       160
+set gray_min       10
+set crossing_max   2560
+set event_max      200
 
 # ----------------------------------------------------------------------------
 # Clocks
@@ -35,18 +39,6 @@ for {set port 0} {$port < $num_ports} {incr port} {
 }
 
 set_clock_uncertainty $clock_margin [all_clocks]
-
-# The core clock and each receive clock are asynchronous. Every crossing
-# passes a synchronizer of two or more flip-flops (agr_sync), whose bits are
-# Gray coded, independent levels or held stable around their change, or a
-# handshake that holds its data until the far side has taken it
-# (agr_sync_hs). No path between the domains is timed, so these groups are
-# the synchronizers' exception and the only one they need.
-set clock_groups [list -group core_clk]
-foreach clock $rx_clocks {
-  lappend clock_groups -group $clock
-}
-set_clock_groups -asynchronous {*}$clock_groups
 
 # ----------------------------------------------------------------------------
 # Port helpers
@@ -84,10 +76,12 @@ output_timing core_clk [get_ports {
   o_irq o_pps o_strobe
 }]
 
-# The event inputs are asynchronous and enter through a two-flop
-# synchronizer, so only their delay to the first flop is left open.
+# The event inputs are asynchronous and enter a two-flop synchronizer. The
+# delay to its first flop adds to the capture error, so it is bounded to
+# event_max beyond the input delay, and the hold check is met by any path.
 input_timing core_clk [get_ports i_event*]
-set_false_path -from [get_ports i_event*]
+set_max_delay [expr {$input_max + $event_max}] -ignore_clock_latency -from [get_ports i_event*]
+set_min_delay 0 -ignore_clock_latency -from [get_ports i_event*]
 
 # ----------------------------------------------------------------------------
 # Receive domains
@@ -105,6 +99,56 @@ for {set port 0} {$port < $num_ports} {incr port} {
   output_timing $clock [port_slice o_rx_mac_data $port 64]
   output_timing $clock [port_slice o_rx_mac_ctrl $port 8]
 }
+
+# ----------------------------------------------------------------------------
+# Clock crossings
+# ----------------------------------------------------------------------------
+# The core clock and each receive clock are asynchronous. No clock groups are
+# set, because they would override every bound below. Each crossing is timed
+# as a data path alone, from the launching clock pin to the capturing pin
+# without either clock tree, and its hold check is met by any path.
+#
+# The Gray code of residence counter bits 29:18 enters each follower through
+# u_gray_sync. Its delay, and the difference between the two clock trees,
+# goes one for one into every ingress timestamp, so the bus is kept short,
+# and the pair of bounds holds its skew within gray_max - gray_min (150 ps).
+#
+# The snapshot into the follower, the mailbox entry into the core latch bank
+# and the settings copy into the receive banks are held until the far side
+# acknowledges them, and are taken at least two capture edges after their
+# request is first sampled. One core period keeps a cycle of that window.
+#
+# Every other crossing ends at the first stage of an agr_sync and carries a
+# level, a toggle or the Gray step epoch. One core period keeps the cycle
+# counts of their handshakes.
+
+# cells of flat and kept hierarchy alike
+proc cells {pattern} {
+  return [get_cells -hierarchical $pattern]
+}
+
+set gray_from  [cells *res_gray_r*]
+set gray_to    [cells *u_gray_sync.stage_r*]
+set snap_from  [cells *u_snap_bank.o_q*]
+set entry_from [cells *u_held.o_q*]
+set entry_to   [cells *u_entry.bank_word*]
+set cfg_to     [cells {*u_cfg.bank_word* *u_cfg_deep.o_q*}]
+
+# each clock pair, then the held data
+foreach clock $rx_clocks {
+  foreach {from to} [list core_clk $clock $clock core_clk] {
+    set_max_delay $crossing_max -ignore_clock_latency \
+      -from [get_clocks $from] -to [get_clocks $to]
+    set_min_delay 0 -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+  }
+  set_max_delay $crossing_max -ignore_clock_latency -from $snap_from -to [get_clocks $clock]
+}
+set_max_delay $crossing_max -ignore_clock_latency -from $entry_from -to $entry_to
+set_max_delay $crossing_max -ignore_clock_latency -from [get_clocks core_clk] -to $cfg_to
+
+# Gray bus
+set_max_delay $gray_max -ignore_clock_latency -from $gray_from -to $gray_to
+set_min_delay $gray_min -ignore_clock_latency -from $gray_from -to $gray_to
 
 # ----------------------------------------------------------------------------
 # Clock gates

@@ -20,6 +20,46 @@ CORNER_KEYS = {
     "hold_slack_ps": float,
     "hold_tns_ps": float,
 }
+CROSSING_KEYS = {
+    "gray_bits": int,
+    "gray_slack_ps": float,
+    "gray_hold_slack_ps": float,
+    "gray_arrival_min_ps": float,
+    "gray_arrival_max_ps": float,
+    "gray_skew_ps": float,
+    "core_latency_min_ps": float,
+    "core_latency_max_ps": float,
+    "rx_latency_min_ps": float,
+    "rx_latency_max_ps": float,
+    "residual_min_ps": float,
+    "residual_max_ps": float,
+    "snapshot_paths": int,
+    "snapshot_slack_ps": float,
+    "entry_paths": int,
+    "entry_slack_ps": float,
+    "settings_paths": int,
+    "settings_slack_ps": float,
+    "sync_paths": int,
+    "sync_slack_ps": float,
+    "event_paths": int,
+    "event_slack_ps": float,
+    "unlisted_endpoints": int,
+    "crossing_hold_slack_ps": float,
+}
+SECTION_KEYS = {"design": DESIGN_KEYS, "corner": CORNER_KEYS, "crossing": CROSSING_KEYS}
+
+# Gray bus of the one follower of the NUM_PORTS=1 layout, and its skew
+# bound, the constraints' gray_max - gray_min
+GRAY_BITS = 12
+GRAY_SKEW_LIMIT_PS = 150.0
+
+# Residence bits 29:18 to an ingress timestamp, one for one, against the
+# specification's mean error limit at 20 ppm and more
+RESIDUAL_LIMIT_PS = 500.0
+
+# groups with a slack and a path count
+CROSSING_GROUPS = ("snapshot", "entry", "settings", "sync", "event")
+
 DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox\s*=|comment:|layer:|type:)")
 
 
@@ -41,13 +81,13 @@ def read_corners(path, corners):
             raise ReportError(f"{path}:{number}: text after the end line")
         if words == ["end"]:
             ended = True
-        elif words[0] == "section" and len(words) in (2, 3):
+        elif words[0] == "section" and len(words) in (2, 3) and words[1] in SECTION_KEYS:
             current = " ".join(words[1:])
             if current in sections:
                 raise ReportError(f"{path}:{number}: section {current} repeated")
             sections[current] = {}
         elif current is not None and len(words) == 2:
-            keys = DESIGN_KEYS if current == "design" else CORNER_KEYS
+            keys = SECTION_KEYS[current.split()[0]]
             if words[0] not in keys:
                 raise ReportError(f"{path}:{number}: unknown figure '{words[0]}'")
             try:
@@ -62,6 +102,7 @@ def read_corners(path, corners):
     # every section and figure must be there
     wanted = {"design": DESIGN_KEYS}
     wanted.update({f"corner {corner}": CORNER_KEYS for corner in corners})
+    wanted.update({f"crossing {corner}": CROSSING_KEYS for corner in corners})
     for name, keys in wanted.items():
         if name not in sections:
             raise ReportError(f"{path}: section {name} is missing")
@@ -83,6 +124,51 @@ def count_drc(path):
         if line.lstrip().startswith("violation type:"):
             count += 1
     return count
+
+
+def check_crossings(corner, figures):
+    failures = []
+    rows = [
+        ("Gray bits", "gray_bits", "d"),
+        ("Gray max-delay slack", "gray_slack_ps", ".2f"),
+        ("Gray min-delay slack", "gray_hold_slack_ps", ".2f"),
+        ("Gray data arrival min", "gray_arrival_min_ps", ".2f"),
+        ("Gray data arrival max", "gray_arrival_max_ps", ".2f"),
+        ("Gray skew", "gray_skew_ps", ".2f"),
+        ("Core clock latency min", "core_latency_min_ps", ".2f"),
+        ("Core clock latency max", "core_latency_max_ps", ".2f"),
+        ("Receive clock latency min", "rx_latency_min_ps", ".2f"),
+        ("Receive clock latency max", "rx_latency_max_ps", ".2f"),
+        ("Residual min", "residual_min_ps", ".2f"),
+        ("Residual max", "residual_max_ps", ".2f"),
+    ]
+    rows += [(f"{group.capitalize()} slack", f"{group}_slack_ps", ".2f") for group in CROSSING_GROUPS]
+    rows += [
+        ("Unlisted crossing endpoints", "unlisted_endpoints", "d"),
+        ("Crossing min-delay slack", "crossing_hold_slack_ps", ".2f"),
+    ]
+    for label, key, form in rows:
+        unit = "" if form == "d" else " (ps)"
+        print(f"{label + ' ' + corner + unit:<34}{figures[key]:>8{form}}")
+
+    if figures["gray_bits"] != GRAY_BITS:
+        failures.append(f"{figures['gray_bits']} Gray bits timed at {corner}, not {GRAY_BITS}")
+    for key in ("gray_slack_ps", "gray_hold_slack_ps", "crossing_hold_slack_ps"):
+        if figures[key] < 0:
+            failures.append(f"{key} {figures[key]:.2f} at {corner}")
+    if figures["gray_skew_ps"] > GRAY_SKEW_LIMIT_PS:
+        failures.append(f"Gray skew {figures['gray_skew_ps']:.2f} ps at {corner}")
+    residual = max(abs(figures["residual_min_ps"]), abs(figures["residual_max_ps"]))
+    if residual >= RESIDUAL_LIMIT_PS:
+        failures.append(f"Gray residual {residual:.2f} ps at {corner}")
+    for group in CROSSING_GROUPS:
+        if figures[f"{group}_paths"] == 0:
+            failures.append(f"no {group} paths timed at {corner}")
+        elif figures[f"{group}_slack_ps"] < 0:
+            failures.append(f"{group} slack {figures[f'{group}_slack_ps']:.2f} ps at {corner}")
+    if figures["unlisted_endpoints"]:
+        failures.append(f"{figures['unlisted_endpoints']} crossing endpoints in no group at {corner}")
+    return failures
 
 
 def main():
@@ -122,6 +208,9 @@ def main():
             print(f"{label:<34}{total:>8.2f}")
             if worst < 0 or total < 0:
                 failures.append(f"{kind} slack {worst:.2f} ps (total {total:.2f} ps) at {corner}")
+
+    for corner in args.corners:
+        failures += check_crossings(corner, sections[f"crossing {corner}"])
 
     if failures:
         print("check_layout: FAIL: " + ", ".join(failures))
