@@ -109,10 +109,9 @@ set crossing_groups {
   sync     {*_sync.stage_r*}
 }
 
-proc crossing_group {inst} {
-  global crossing_groups
+proc crossing_group {groups inst} {
   set name [get_full_name $inst]
-  foreach {group patterns} $crossing_groups {
+  foreach {group patterns} $groups {
     foreach pattern $patterns {
       if {[string match $pattern $name]} {
         return $group
@@ -189,7 +188,7 @@ foreach corner $::env(CORNERS) {
   foreach {from to} [list $core_clk $rx_clk $rx_clk $core_clk] {
     foreach end [path_ends $corner max -from $from -to $to] {
       set inst [get_property [get_property $end endpoint] instance]
-      if {[crossing_group $inst] eq "sync"} {
+      if {[crossing_group $crossing_groups $inst] eq "sync"} {
         lappend sync_ends [get_property $end slack]
       }
     }
@@ -203,7 +202,7 @@ foreach corner $::env(CORNERS) {
   set hold {}
   foreach {from to} [list $core_clk $rx_clk $rx_clk $core_clk] {
     foreach end [path_ends $corner max -from $from -to $to] {
-      if {[crossing_group [get_property [get_property $end endpoint] instance]] eq ""} {
+      if {[crossing_group $crossing_groups [get_property [get_property $end endpoint] instance]] eq ""} {
         incr unlisted
       }
     }
