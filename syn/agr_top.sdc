@@ -12,8 +12,8 @@ set output_max     512
 set output_min     20
 set clock_margin   20
 set gate_margin    20
-set gray_max       160
-set gray_min       10
+set gray_max       180
+set gray_min       30
 set crossing_max   2560
 set event_max      200
 
