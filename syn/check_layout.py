@@ -53,9 +53,10 @@ SECTION_KEYS = {"design": DESIGN_KEYS, "corner": CORNER_KEYS, "crossing": CROSSI
 GRAY_BITS = 12
 GRAY_SKEW_LIMIT_PS = 150.0
 
-# Residence bits 29:18 to an ingress timestamp, one for one, against the
-# specification's mean error limit at 20 ppm and more
-RESIDUAL_LIMIT_PS = 500.0
+# The Gray delay plus the core-minus-receive clock latency goes one for one
+# into every ingress timestamp. The follower testbench meets the accuracy
+# limits with 250 ps on every Gray bit, so a larger residual is unchecked.
+RESIDUAL_LIMIT_PS = 250.0
 
 # groups with a slack and a path count
 CROSSING_GROUPS = ("snapshot", "entry", "settings", "sync", "event")
