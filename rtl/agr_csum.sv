@@ -187,6 +187,7 @@ module agr_csum
   logic trailer_second;
   logic upper_r;
   logic [2:0] lane_r;
+  logic live;
 
   assign r3_widx      = {1'b0, i_out_widx} + pos_t'(2);
   assign head_widx    = pos_t'(i_desc.ptp_off[7:3]);
@@ -226,6 +227,12 @@ module agr_csum
   assign trailer_first  = i_out_data && trailer_pick;
   assign trailer_second = i_out_data && trailer_second_r;
 
+  // A step picked on the last data word of a frame is still set in the next
+  // cycle, which on ingress can be the fold cycle of the next frame. The
+  // start decode drops every step term there. It settles late, so it gates
+  // the terms after their selects.
+  assign live           = !INGRESS || !i_out_sof;
+
   // ==========================================================================
   // Old words
   // ==========================================================================
@@ -245,7 +252,7 @@ module agr_csum
     if (trailer_pick) old_bytes = old_bytes | lanes_t'(8'h03 << lane_r);
     if (trailer_second_r && lane_r == 3'd7) old_bytes = 8'h01;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      old_line[slot] = slot_word(i_r3_inverted, slot) &
+      old_line[slot] = slot_word(i_r3_inverted, slot) & {WORD_W{live}} &
           {{BYTE_W{old_bytes[2*slot]}}, {BYTE_W{old_bytes[2*slot+1]}}};
     end
   end
@@ -326,6 +333,7 @@ module agr_csum
       sum_term = (sum_r & {WORD_W{i_add_plus}}) | (~sum_r & {WORD_W{i_add_sub}});
     end
     if (field_pick && origin_on) sum_term = sum_term | origin_words[4];
+    sum_term = sum_term & {WORD_W{live}};
   end
 
   // The slot of the first originTimestamp word is picked once and kept, so
@@ -342,13 +350,13 @@ module agr_csum
         terms[slot] = terms[slot] | i_operand[WORD_W*slot+:WORD_W];
       end
     end
-    if (field_pick && asym_on) begin
+    if (field_pick && asym_on && live) begin
       terms[1] = terms[1] | asym_low;
       terms[3] = terms[3] | asym_high;
     end
     if (origin_slots[0]) terms[0] = terms[0] | origin_words[3];
     if (origin_slots[1]) terms[2] = terms[2] | origin_words[3];
-    if (new_step_r) begin
+    if (new_step_r && live) begin
       if (origin_on) begin
         terms[0] = terms[0] | origin_words[2];
         terms[1] = terms[1] | origin_words[1];
@@ -397,9 +405,9 @@ module agr_csum
 
   always_comb begin
     sum_nxt = total;
-    if (new_step_r && is_ipv4) sum_nxt = total_ones ? '1 : ~total;
-    if (new_step_r && special) sum_nxt = '0;
-    if (trailer_second_r) sum_nxt = lane_r[0] ? swap_word(~total) : ~total;
+    if (live && new_step_r && is_ipv4) sum_nxt = total_ones ? '1 : ~total;
+    if (live && new_step_r && special) sum_nxt = '0;
+    if (live && trailer_second_r) sum_nxt = lane_r[0] ? swap_word(~total) : ~total;
   end
 
   // The sum is a data bank. Every frame loads it at its fold step.
@@ -458,6 +466,28 @@ module agr_csum
   assert property ($onehot0(
       {fold, field_step, new_step_r, origin_first, origin_second || trailer_first, trailer_second}
   ));
+
+  // A frame's sum starts from its own operand alone, whatever steps the
+  // frame before left set. Sums are compared as residues, since zero has two
+  // forms.
+  word_t operand_low;
+  word_t operand_high;
+  word_t operand_fold;
+  word_t operand_fold_r;
+  logic  sum_is_operand;
+
+  assign operand_low  = ones_add(i_operand[0+:WORD_W], i_operand[WORD_W+:WORD_W]);
+  assign operand_high = ones_add(i_operand[2*WORD_W+:WORD_W], i_operand[3*WORD_W+:WORD_W]);
+  assign operand_fold = ones_add(operand_low, operand_high);
+
+  always_ff @(posedge i_clk) begin
+    operand_fold_r <= operand_fold;
+  end
+
+  assign sum_is_operand = sum_r == operand_fold_r || (sum_r == '0 && &operand_fold_r) ||
+      (&sum_r && operand_fold_r == '0);
+
+  assert property (fold |=> sum_is_operand);
 
   // an insert adds no operand, so its first word can take the place of the sum
   assert property (field_step && origin_en_r |-> !i_add_plus && !i_add_sub);
