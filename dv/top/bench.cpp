@@ -331,8 +331,8 @@ void Bench::fill_lanes(PathState& state) {
         }
       }
 
-      // frame plus preamble plus gap is at least ten words, the gap at least 8 bytes
-      int64_t earliest = state.last_term + 8 + next.extra_gap;
+      // frame plus preamble plus gap is at least ten words, the gap at least the plan's minimum
+      int64_t earliest = state.last_term + state.plan.min_gap + next.extra_gap;
       if (!next.close) earliest = std::max(earliest, state.last_start + 80);
       earliest = std::max(earliest, state.position);
       int64_t target = (earliest + 3) & ~int64_t{3};

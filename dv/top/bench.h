@@ -137,6 +137,7 @@ struct TrafficPlan {
   Lane lane = Lane::ALTERNATE;
   int random_gap = 0;             // 0: minimum gap; else up to this many extra idle bytes
   double ordered_set_rate = 0.0;  // chance of an ordered set in an idle word
+  int min_gap = 8;                // bytes from a terminate to the next start, the terminate included
 };
 
 // start of a frame as it entered a path
