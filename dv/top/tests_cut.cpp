@@ -88,6 +88,7 @@ struct Pair {
   bool first_error = false;      // error character in place of its last FCS byte
   bool by_start = false;         // the first frame ends at the second's start
   int distance = -1;             // start words apart, where the stimulus fixes it
+  int gap = -1;                  // bytes from the terminate to the next start, where the stimulus fixes it
 };
 
 struct Run {
@@ -259,6 +260,11 @@ Located locate(const PathFrames& frames, size_t send_id) {
   return found;
 }
 
+// lane position of a frame's start character in its path's stream
+long line_position(const FrameView& frame) {
+  return 8 * static_cast<long>(frame.start_index) + (frame.lane4 ? 4 : 0);
+}
+
 bool has_control(const FrameView& frame, size_t from) {
   for (size_t k = from; k < frame.control.size(); ++k) {
     if (frame.control[k]) return true;
@@ -413,6 +419,14 @@ void check_pairs(Run& run) {
         second.in->start_index - first.in->start_index != static_cast<size_t>(pair.distance)) {
       findings.add(pair.stimulus + ": starts " + std::to_string(second.in->start_index - first.in->start_index) +
                    " words apart, the stimulus needs " + std::to_string(pair.distance) + " (testbench fault)");
+    }
+    if (pair.gap >= 0 && first.in && second.in) {
+      const long gap = line_position(*second.in) - line_position(*first.in) - 8 -
+                       static_cast<long>(first.in->bytes.size());
+      if (gap != pair.gap) {
+        findings.add(pair.stimulus + ": " + std::to_string(gap) + " bytes from the terminate to the next start, " +
+                     "the stimulus needs " + std::to_string(pair.gap) + " (testbench fault)");
+      }
     }
     check_first(findings, pair, first);
     check_second(findings, pair, second);
@@ -694,6 +708,189 @@ void runt_sweep(Run& run, bool ingress, int cls, Spread& spread, int* sent) {
 }
 
 // ----------------------------------------------------------------------------
+// Short gaps
+// ----------------------------------------------------------------------------
+const int SHORT_GAPS[] = {5, 6, 7};
+constexpr int EGRESS_GAP = 9;
+
+// line offset of the first legal start at least `gap` bytes after a terminate at line offset `end`
+long earliest_start(long end, int gap) { return ((end + gap + 3) / 4) * 4; }
+
+void set_ingress_gap(Bench& b, int gap) {
+  for (int port = 0; port < NUM_PORTS; ++port) b.path(true, port).plan.min_gap = gap;
+}
+
+struct GapTally {
+  int pairs = 0;
+  int below_eight = 0;  // gaps that the 8-byte minimum never gives
+  int next_word = 0;    // terminate in lanes 5 to 7, next start in lane 4 of the next word
+};
+
+void tally(GapTally& counts, long end, long next) {
+  counts.pairs++;
+  if (next - end < 8) counts.below_eight++;
+  if (end % 8 >= 5 && next % 8 == 4 && next / 8 == end / 8 + 1) counts.next_word++;
+}
+
+// The trailer sweep on ingress with the next frame of every class at the earliest start that a gap of
+// `gap` bytes allows
+void short_cut_sweep(Run& run, int gap, Spread& spread, GapTally& counts) {
+  int index = 0;
+  for (int tagged = 0; tagged < 2; ++tagged) {
+    for (int lane4 = 0; lane4 < 2; ++lane4) {
+      for (int lane = 0; lane < 8; ++lane) {
+        for (int ahead = 1; ahead <= 4; ++ahead) {
+          const long shift = lane4 ? 4 : 0;
+          const long terminate = 8 * CUT_WORD + lane;
+          const long end = terminate - shift;
+          const long word = CUT_WORD + ahead;
+          const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
+          const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
+          if ((trailer + shift) / 8 != word) continue;
+          const long next = earliest_start(terminate, gap);
+          const int next_lane4 = next % 8 == 4 ? 1 : 0;
+          for (int cls = 0; cls < 3; ++cls) {
+            const int next_tagged = (index + cls) % 2;
+            const int type = (index + cls) % 4;
+            Pair pair;
+            pair.ingress = true;
+            pair.port = spread.port();
+            pair.first_count = ERRORED;
+            pair.first_written = true;
+            pair.distance = static_cast<int>(next / 8 + 1);
+            pair.gap = static_cast<int>(next - terminate);
+            char text[300];
+            std::snprintf(text, sizeof(text),
+                          "ingress port %d: UDP/IPv6%s from %s, trailer at frame byte %ld (data word %ld), terminate "
+                          "at frame byte %ld (lane %d of data word %ld), then %s%s type %d from %s of data word %ld, "
+                          "a %d-byte gap",
+                          pair.port, tagged ? " tagged" : "", lane_text(lane4).c_str(), trailer, word, end, lane,
+                          CUT_WORD, CLASS_NAMES[cls], next_tagged ? " tagged" : "", type,
+                          lane_text(next_lane4).c_str(), next / 8, pair.gap);
+            pair.stimulus = text;
+            send_pair(run, pair, long_frame(tagged != 0, trailer), lane4, end,
+                      next_frame(CLASSES[cls], next_tagged != 0, type), next_lane4, 0);
+            tally(counts, terminate, next);
+          }
+          index++;
+        }
+      }
+    }
+  }
+}
+
+// UDP runts on ingress that end at H+4 to H+13, each followed by a whole frame of its class at the
+// earliest start that a gap of `gap` bytes allows
+void short_runt_sweep(Run& run, int cls, int gap, Spread& spread, GapTally& counts) {
+  const long header = cls == 0 ? 62 : 42;
+  for (int lane4 = 0; lane4 < 2; ++lane4) {
+    for (long past = 4; past <= 13; ++past) {
+      const long shift = lane4 ? 4 : 0;
+      const long end = header + past;
+      const long next = earliest_start(end + shift, gap);
+      const int next_lane4 = next % 8 == 4 ? 1 : 0;
+      const int type = static_cast<int>(past % 4);
+      Pair pair;
+      pair.ingress = true;
+      pair.port = spread.port();
+      pair.first_count = ERRORED;
+      pair.first_written = false;
+      pair.first_error = true;
+      pair.distance = static_cast<int>(next / 8 + 1);
+      pair.gap = static_cast<int>(next - end - shift);
+      char text[300];
+      std::snprintf(text, sizeof(text),
+                    "ingress port %d: %s from %s, terminate at frame byte %ld (H+%ld, lane %ld), next start in %s of "
+                    "data word %ld, a %d-byte gap",
+                    pair.port, CLASS_NAMES[cls], lane_text(lane4).c_str(), end, past, (end + shift) % 8,
+                    lane_text(next_lane4).c_str(), next / 8, pair.gap);
+      pair.stimulus = text;
+      send_pair(run, pair, next_frame(CLASSES[cls], false, type), lane4, end,
+                next_frame(CLASSES[cls], false, (type + 1) % 4), next_lane4, 0, true);
+      tally(counts, end + shift, next);
+    }
+  }
+}
+
+void report(Bench& b, const char* what, const GapTally& counts) {
+  std::printf("%s: %d pairs, %d at a gap under 8 bytes, %d with the terminate in lanes 5 to 7 and the next start "
+              "in lane 4 of the next word\n",
+              what, counts.pairs, counts.below_eight, counts.next_word);
+  if (counts.below_eight == 0 || counts.next_word == 0) {
+    b.fail(std::string(what) + ": the stimulus gave no gap under 8 bytes or no start in the word after a late terminate");
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Line rate at the shortest gap
+// ----------------------------------------------------------------------------
+constexpr int LINE_FRAMES = 1200;  // per path
+
+// event frame grown by pad bytes ahead of its FCS
+Frame padded(const Frame& frame, size_t pad) {
+  Frame copy = frame;
+  copy.bytes.insert(copy.bytes.end() - 4, pad, uint8_t{0});
+  refresh(copy.bytes);
+  copy.name += "_pad" + std::to_string(pad);
+  return copy;
+}
+
+// Frames 3 bytes past a multiple of 4 long, so a 5-byte gap ends exactly at a start lane. Most are
+// 67 bytes, the shortest of them.
+std::vector<Frame> odd_frames() {
+  std::vector<Frame> shortest, others;
+  for (const char* set : {"line_rate", "l2_events"}) {
+    for (const Frame& frame : load_frames(set)) {
+      if (frame.bytes.size() == 64) shortest.push_back(padded(frame, 3));
+    }
+  }
+  for (const Frame& frame : load_frames("udp4_events")) others.push_back(padded(frame, (7 - frame.bytes.size() % 4) % 4));
+  for (const Frame& frame : load_frames("udp6_events")) {
+    if (frame.bytes.size() % 4 == 3) others.push_back(frame);
+  }
+  for (const Frame& frame : load_frames("vlan_events")) others.push_back(padded(frame, (7 - frame.bytes.size() % 4) % 4));
+  std::vector<Frame> all;
+  for (int k = 0; k < 3; ++k) all.insert(all.end(), shortest.begin(), shortest.end());
+  all.insert(all.end(), others.begin(), others.end());
+  return all;
+}
+
+// Back-to-back frames with their start lanes chosen so every start is the earliest that the gap allows
+void queue_back_to_back(Bench& b, bool ingress, int port, const std::vector<Frame>& pool, int gap) {
+  long position = 0;
+  for (int k = 0; k < LINE_FRAMES; ++k) {
+    Send send;
+    send.frame = pool[b.rng() % pool.size()];
+    send.lane4 = position % 8 == 4 ? 1 : 0;
+    b.send(ingress, port, send);
+    const long terminate = position + 8 + static_cast<long>(send.frame.bytes.size());
+    position = std::max(earliest_start(terminate, gap), position + 80);
+  }
+}
+
+// frames of every path that start exactly `gap` bytes after the terminate before them
+void check_back_to_back(Bench& b, bool ingress, int gap) {
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    PathState& state = b.path(ingress, port);
+    size_t frames = 0, at_gap = 0;
+    for (const Segment& segment : state.segments) {
+      const auto views = split_frames(segment.in);
+      frames += views.size();
+      for (size_t k = 1; k < views.size(); ++k) {
+        const long terminate = line_position(views[k - 1]) + 8 + static_cast<long>(views[k - 1].bytes.size());
+        if (views[k - 1].terminated && line_position(views[k]) - terminate == gap) at_gap++;
+      }
+    }
+    std::printf("%s: %zu frames, %zu of them %d bytes after the terminate before\n", state.name.c_str(), frames,
+                at_gap, gap);
+    if (frames < LINE_FRAMES || at_gap + 1 < frames) {
+      b.fail(state.name + ": only " + std::to_string(at_gap) + " of " + std::to_string(frames) + " frames at a " +
+             std::to_string(gap) + "-byte gap (testbench fault)");
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Tests
 // ----------------------------------------------------------------------------
 void start(Bench& b, Run& run, bool ingress, bool egress, bool queue) {
@@ -744,10 +941,69 @@ void test_cut_superseded(Bench& b) {
   b.final_checks.push_back([queue] { queue->check(); });
 }
 
+// Each gap is queued apart, since the testbench reads the minimum gap when it places a start.
+void test_cut_short_gap(Bench& b) {
+  auto run = std::make_shared<Run>(b);
+  start(b, *run, true, false, false);
+  Spread spread;
+  GapTally counts;
+  for (int gap : SHORT_GAPS) {
+    set_ingress_gap(b, gap);
+    short_cut_sweep(*run, gap, spread, counts);
+    b.quiesce();
+  }
+  report(b, "trailer sweep", counts);
+  finish_run(b, run);
+}
+
+// The queue holds 32 entries, so it is drained after every gap and class.
+void test_cut_short_gap_udp(Bench& b) {
+  auto run = std::make_shared<Run>(b);
+  auto queue = std::make_shared<QueueCheck>(b);
+  start(b, *run, true, false, true);
+  queue->drain();
+  Spread spread;
+  GapTally counts;
+  for (int gap : SHORT_GAPS) {
+    set_ingress_gap(b, gap);
+    for (int cls = 1; cls >= 0; --cls) {
+      short_runt_sweep(*run, cls, gap, spread, counts);
+      b.quiesce();
+      queue->drain();
+    }
+  }
+  report(b, "runt sweep", counts);
+  finish_run(b, run);
+  b.final_checks.push_back([queue] { queue->check(); });
+}
+
+// Ingress at a 5-byte gap and egress at 9 bytes on every port, each frame checked against the model
+void test_short_gap_line_rate(Bench& b) {
+  steps::boot(b);
+  const Settings tx = per_type(TX_LATENCY, ASYMMETRY, {ADD, INSERT, ADD, ADD}, 0b0001);
+  const Settings rx = per_type(RX_LATENCY, ASYMMETRY, {SUB, ADD, SUB, ADD}, 0b0010);
+  for (int port = 0; port < NUM_PORTS; ++port) b.commit(port, tx, rx);
+  steps::wait_locked(b);
+  const auto pool = odd_frames();
+  for (int port = 0; port < NUM_PORTS; ++port) {
+    b.path(true, port).plan.min_gap = SHORT_GAPS[0];
+    b.path(false, port).plan.min_gap = EGRESS_GAP;
+    queue_back_to_back(b, true, port, pool, SHORT_GAPS[0]);
+    queue_back_to_back(b, false, port, pool, EGRESS_GAP);
+  }
+  b.quiesce();
+  b.read_counters();
+  check_back_to_back(b, true, SHORT_GAPS[0]);
+  check_back_to_back(b, false, EGRESS_GAP);
+}
+
 const RegisterTest tests[] = {
     {"cut_next_ingress", [](Bench& b) { test_cut_next(b, true); }},
     {"cut_next_egress", [](Bench& b) { test_cut_next(b, false); }},
     {"cut_superseded_udp", test_cut_superseded},
+    {"cut_short_gap", test_cut_short_gap},
+    {"cut_short_gap_udp", test_cut_short_gap_udp},
+    {"short_gap_line_rate", test_short_gap_line_rate},
 };
 
 }  // namespace

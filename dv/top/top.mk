@@ -94,7 +94,8 @@ TOP_RESET_EDGE_TESTS := rx_reset_term rx_reset_sweep0 rx_reset_sweep2 core_reset
 TOP_TESTS += $(TOP_RESET_EDGE_TESTS)
 
 # frames cut short and the frames after them (tests_cut.cpp)
-TOP_CUT_TESTS := cut_next_ingress cut_next_egress cut_superseded_udp
+TOP_CUT_TESTS := cut_next_ingress cut_next_egress cut_superseded_udp cut_short_gap cut_short_gap_udp \
+                 short_gap_line_rate
 
 TOP_TESTS += $(TOP_CUT_TESTS)
 
