@@ -711,13 +711,12 @@ void runt_sweep(Run& run, bool ingress, int cls, Spread& spread, int* sent) {
 // Short gaps
 // ----------------------------------------------------------------------------
 const int SHORT_GAPS[] = {5, 6, 7};
-constexpr int EGRESS_GAP = 9;
 
 // line offset of the first legal start at least `gap` bytes after a terminate at line offset `end`
 long earliest_start(long end, int gap) { return ((end + gap + 3) / 4) * 4; }
 
-void set_ingress_gap(Bench& b, int gap) {
-  for (int port = 0; port < NUM_PORTS; ++port) b.path(true, port).plan.min_gap = gap;
+void set_gap(Bench& b, bool ingress, int gap) {
+  for (int port = 0; port < NUM_PORTS; ++port) b.path(ingress, port).plan.min_gap = gap;
 }
 
 struct GapTally {
@@ -732,9 +731,9 @@ void tally(GapTally& counts, long end, long next) {
   if (end % 8 >= 5 && next % 8 == 4 && next / 8 == end / 8 + 1) counts.next_word++;
 }
 
-// The trailer sweep on ingress with the next frame of every class at the earliest start that a gap of
-// `gap` bytes allows
-void short_cut_sweep(Run& run, int gap, Spread& spread, GapTally& counts) {
+// The trailer sweep with the next frame of every class at the earliest start that a gap of `gap` bytes
+// allows
+void short_cut_sweep(Run& run, bool ingress, int gap, Spread& spread, GapTally& counts) {
   int index = 0;
   for (int tagged = 0; tagged < 2; ++tagged) {
     for (int lane4 = 0; lane4 < 2; ++lane4) {
@@ -753,7 +752,7 @@ void short_cut_sweep(Run& run, int gap, Spread& spread, GapTally& counts) {
             const int next_tagged = (index + cls) % 2;
             const int type = (index + cls) % 4;
             Pair pair;
-            pair.ingress = true;
+            pair.ingress = ingress;
             pair.port = spread.port();
             pair.first_count = ERRORED;
             pair.first_written = true;
@@ -761,11 +760,11 @@ void short_cut_sweep(Run& run, int gap, Spread& spread, GapTally& counts) {
             pair.gap = static_cast<int>(next - terminate);
             char text[300];
             std::snprintf(text, sizeof(text),
-                          "ingress port %d: UDP/IPv6%s from %s, trailer at frame byte %ld (data word %ld), terminate "
+                          "%s port %d: UDP/IPv6%s from %s, trailer at frame byte %ld (data word %ld), terminate "
                           "at frame byte %ld (lane %d of data word %ld), then %s%s type %d from %s of data word %ld, "
                           "a %d-byte gap",
-                          pair.port, tagged ? " tagged" : "", lane_text(lane4).c_str(), trailer, word, end, lane,
-                          CUT_WORD, CLASS_NAMES[cls], next_tagged ? " tagged" : "", type,
+                          direction_name(ingress).c_str(), pair.port, tagged ? " tagged" : "", lane_text(lane4).c_str(),
+                          trailer, word, end, lane, CUT_WORD, CLASS_NAMES[cls], next_tagged ? " tagged" : "", type,
                           lane_text(next_lane4).c_str(), next / 8, pair.gap);
             pair.stimulus = text;
             send_pair(run, pair, long_frame(tagged != 0, trailer), lane4, end,
@@ -779,9 +778,9 @@ void short_cut_sweep(Run& run, int gap, Spread& spread, GapTally& counts) {
   }
 }
 
-// UDP runts on ingress that end at H+4 to H+13, each followed by a whole frame of its class at the
-// earliest start that a gap of `gap` bytes allows
-void short_runt_sweep(Run& run, int cls, int gap, Spread& spread, GapTally& counts) {
+// UDP runts that end at H+4 to H+13, each followed by a whole frame of its class at the earliest start
+// that a gap of `gap` bytes allows
+void short_runt_sweep(Run& run, bool ingress, int cls, int gap, Spread& spread, GapTally& counts) {
   const long header = cls == 0 ? 62 : 42;
   for (int lane4 = 0; lane4 < 2; ++lane4) {
     for (long past = 4; past <= 13; ++past) {
@@ -791,19 +790,19 @@ void short_runt_sweep(Run& run, int cls, int gap, Spread& spread, GapTally& coun
       const int next_lane4 = next % 8 == 4 ? 1 : 0;
       const int type = static_cast<int>(past % 4);
       Pair pair;
-      pair.ingress = true;
+      pair.ingress = ingress;
       pair.port = spread.port();
       pair.first_count = ERRORED;
       pair.first_written = false;
-      pair.first_error = true;
+      pair.first_error = ingress;
       pair.distance = static_cast<int>(next / 8 + 1);
       pair.gap = static_cast<int>(next - end - shift);
       char text[300];
       std::snprintf(text, sizeof(text),
-                    "ingress port %d: %s from %s, terminate at frame byte %ld (H+%ld, lane %ld), next start in %s of "
+                    "%s port %d: %s from %s, terminate at frame byte %ld (H+%ld, lane %ld), next start in %s of "
                     "data word %ld, a %d-byte gap",
-                    pair.port, CLASS_NAMES[cls], lane_text(lane4).c_str(), end, past, (end + shift) % 8,
-                    lane_text(next_lane4).c_str(), next / 8, pair.gap);
+                    direction_name(ingress).c_str(), pair.port, CLASS_NAMES[cls], lane_text(lane4).c_str(), end, past,
+                    (end + shift) % 8, lane_text(next_lane4).c_str(), next / 8, pair.gap);
       pair.stimulus = text;
       send_pair(run, pair, next_frame(CLASSES[cls], false, type), lane4, end,
                 next_frame(CLASSES[cls], false, (type + 1) % 4), next_lane4, 0, true);
@@ -812,12 +811,12 @@ void short_runt_sweep(Run& run, int cls, int gap, Spread& spread, GapTally& coun
   }
 }
 
-void report(Bench& b, const char* what, const GapTally& counts) {
+void report(Bench& b, const std::string& what, const GapTally& counts) {
   std::printf("%s: %d pairs, %d at a gap under 8 bytes, %d with the terminate in lanes 5 to 7 and the next start "
               "in lane 4 of the next word\n",
-              what, counts.pairs, counts.below_eight, counts.next_word);
+              what.c_str(), counts.pairs, counts.below_eight, counts.next_word);
   if (counts.below_eight == 0 || counts.next_word == 0) {
-    b.fail(std::string(what) + ": the stimulus gave no gap under 8 bytes or no start in the word after a late terminate");
+    b.fail(what + ": the stimulus gave no gap under 8 bytes or no start in the word after a late terminate");
   }
 }
 
@@ -942,42 +941,42 @@ void test_cut_superseded(Bench& b) {
 }
 
 // Each gap is queued apart, since the testbench reads the minimum gap when it places a start.
-void test_cut_short_gap(Bench& b) {
+void test_cut_short_gap(Bench& b, bool ingress) {
   auto run = std::make_shared<Run>(b);
-  start(b, *run, true, false, false);
+  start(b, *run, ingress, !ingress, false);
   Spread spread;
   GapTally counts;
   for (int gap : SHORT_GAPS) {
-    set_ingress_gap(b, gap);
-    short_cut_sweep(*run, gap, spread, counts);
+    set_gap(b, ingress, gap);
+    short_cut_sweep(*run, ingress, gap, spread, counts);
     b.quiesce();
   }
-  report(b, "trailer sweep", counts);
+  report(b, direction_name(ingress) + " trailer sweep", counts);
   finish_run(b, run);
 }
 
 // The queue holds 32 entries, so it is drained after every gap and class.
-void test_cut_short_gap_udp(Bench& b) {
+void test_cut_short_gap_udp(Bench& b, bool ingress) {
   auto run = std::make_shared<Run>(b);
   auto queue = std::make_shared<QueueCheck>(b);
-  start(b, *run, true, false, true);
+  start(b, *run, ingress, !ingress, true);
   queue->drain();
   Spread spread;
   GapTally counts;
   for (int gap : SHORT_GAPS) {
-    set_ingress_gap(b, gap);
+    set_gap(b, ingress, gap);
     for (int cls = 1; cls >= 0; --cls) {
-      short_runt_sweep(*run, cls, gap, spread, counts);
+      short_runt_sweep(*run, ingress, cls, gap, spread, counts);
       b.quiesce();
       queue->drain();
     }
   }
-  report(b, "runt sweep", counts);
+  report(b, direction_name(ingress) + " runt sweep", counts);
   finish_run(b, run);
   b.final_checks.push_back([queue] { queue->check(); });
 }
 
-// Ingress at a 5-byte gap and egress at 9 bytes on every port, each frame checked against the model
+// Both directions at a 5-byte gap on every port, each frame checked against the model
 void test_short_gap_line_rate(Bench& b) {
   steps::boot(b);
   const Settings tx = per_type(TX_LATENCY, ASYMMETRY, {ADD, INSERT, ADD, ADD}, 0b0001);
@@ -986,23 +985,25 @@ void test_short_gap_line_rate(Bench& b) {
   steps::wait_locked(b);
   const auto pool = odd_frames();
   for (int port = 0; port < NUM_PORTS; ++port) {
-    b.path(true, port).plan.min_gap = SHORT_GAPS[0];
-    b.path(false, port).plan.min_gap = EGRESS_GAP;
-    queue_back_to_back(b, true, port, pool, SHORT_GAPS[0]);
-    queue_back_to_back(b, false, port, pool, EGRESS_GAP);
+    for (int ingress = 0; ingress < 2; ++ingress) {
+      b.path(ingress != 0, port).plan.min_gap = SHORT_GAPS[0];
+      queue_back_to_back(b, ingress != 0, port, pool, SHORT_GAPS[0]);
+    }
   }
   b.quiesce();
   b.read_counters();
   check_back_to_back(b, true, SHORT_GAPS[0]);
-  check_back_to_back(b, false, EGRESS_GAP);
+  check_back_to_back(b, false, SHORT_GAPS[0]);
 }
 
 const RegisterTest tests[] = {
     {"cut_next_ingress", [](Bench& b) { test_cut_next(b, true); }},
     {"cut_next_egress", [](Bench& b) { test_cut_next(b, false); }},
     {"cut_superseded_udp", test_cut_superseded},
-    {"cut_short_gap", test_cut_short_gap},
-    {"cut_short_gap_udp", test_cut_short_gap_udp},
+    {"cut_short_gap", [](Bench& b) { test_cut_short_gap(b, true); }},
+    {"cut_short_gap_egress", [](Bench& b) { test_cut_short_gap(b, false); }},
+    {"cut_short_gap_udp", [](Bench& b) { test_cut_short_gap_udp(b, true); }},
+    {"cut_short_gap_udp_egress", [](Bench& b) { test_cut_short_gap_udp(b, false); }},
     {"short_gap_line_rate", test_short_gap_line_rate},
 };
 

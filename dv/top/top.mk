@@ -95,7 +95,7 @@ TOP_TESTS += $(TOP_RESET_EDGE_TESTS)
 
 # frames cut short and the frames after them (tests_cut.cpp)
 TOP_CUT_TESTS := cut_next_ingress cut_next_egress cut_superseded_udp cut_short_gap cut_short_gap_udp \
-                 short_gap_line_rate
+                 cut_short_gap_egress cut_short_gap_udp_egress short_gap_line_rate
 
 TOP_TESTS += $(TOP_CUT_TESTS)
 
