@@ -133,22 +133,22 @@ exercised. Top-level tests are named as in make test, and unit testbenches by th
        queue entries checked against the model
      - cut_superseded_udp
      - count.DIR.errored, count.DIR.edited
-   * - The cut-frame sweep on ingress at the specification's shortest gaps. The testbench is set to a
-       minimum of 5, 6 and 7 bytes from the terminate to the next start in turn, and each L2, UDP/IPv4 or
-       UDP/IPv6 frame after a cut UDP/IPv6 frame starts at the earliest legal lane. Terminates in lanes 1 to 3
-       and 5 to 7 are then followed by a start in the next word, which the 8-byte minimum never gives. The
-       checks are those of cut_next_ingress, and the measured gap of every pair must match the stimulus
-     - cut_short_gap
-     - count.ingress.errored
-   * - UDP/IPv4 and UDP/IPv6 runts on ingress ending at H+4 to H+13 from both start lanes, followed at gaps
-       of 5, 6 and 7 bytes by a whole frame of their class. Runts that end in lanes 5 to 7 are then
-       followed by a start in lane 4 of the next word. Output, counters and queue entries are checked
-       against the model
-     - cut_short_gap_udp
-     - count.ingress.errored, count.ingress.edited
-   * - 1,200 event frames of 67 to 127 bytes on every ingress path at a 5-byte gap, and on every egress
-       path at a 9-byte gap, with most frames 67 bytes long. Every word is checked against the model and
-       its latency of six cycles, and every start must follow the terminate before it at exactly that gap
+   * - The cut-frame sweep at short gaps, in each direction. The testbench is set to a minimum of 5, 6 and
+       7 bytes from the terminate to the next start in turn, and each L2, UDP/IPv4 or UDP/IPv6 frame after
+       a cut UDP/IPv6 frame starts at the earliest legal lane. Terminates in lanes 1
+       to 3 and 5 to 7 are then followed by a start in the next word, which the 8-byte minimum never gives.
+       The checks are those of cut_next_ingress, and the measured gap of every pair must match the stimulus
+     - cut_short_gap, cut_short_gap_egress
+     - count.DIR.errored
+   * - UDP/IPv4 and UDP/IPv6 runts ending at H+4 to H+13 from both start lanes, in each direction,
+       followed at gaps of 5, 6 and 7 bytes by a whole frame of their class. Runts that end in lanes 5 to
+       7 are then followed by a start in lane 4 of the next word. Output, counters and queue entries are
+       checked against the model
+     - cut_short_gap_udp, cut_short_gap_udp_egress
+     - count.DIR.errored, count.DIR.edited
+   * - 1,200 event frames of 67 to 127 bytes on every ingress and egress path at a 5-byte gap, with most
+       frames 67 bytes long. Every word is checked against the model and its latency of six cycles, and
+       every start must follow the terminate before it at exactly that gap
      - short_gap_line_rate
      - lane.ingress.0, lane.ingress.4, lane.egress.0, lane.egress.4
    * - FCS update
