@@ -194,10 +194,10 @@ the SFD: it is in lane 0 of the next word after a lane-0 start and in lane 4 of 
 start. A terminate (0xFD, control) may sit in any lane and ends the frame. The four bytes before it are the
 FCS. An error character is 0xFE with its control bit set.
 
-The gap from a terminate to the next start must be at least five bytes on ingress and nine on egress, the
-terminate included. A shorter gap is a broken stream. In such a stream a start can share the word of the
-terminate before it. That frame is then counted as one ended by a new start (section 7.1), while its FCS
-update and error character follow the terminate.
+The gap from a terminate to the next start must be at least five bytes on both paths, the terminate included.
+A shorter gap is a broken stream. In such a stream a start can share the word of the terminate before it. That
+frame is then counted as one ended by a new start (section 7.1), while its FCS update and error character
+follow the terminate.
 
 Positions inside the path are counted in line offsets. The line offset of a frame byte is its frame byte index
 plus 4 for a frame that started in lane 4. Its bits 2:0 give the lane, and the bits above give the data word,
