@@ -563,7 +563,8 @@ function of time. At each rising core edge R_cont equals the value that the coun
 between core edges it is linear. Once the follower is locked, every ingress operand is within 2.56 ns of its
 ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander, at the reset gains, also while a
 PHC_INCR_NS write moves the residence rate by up to ±1,500 ppm. Other gains have no stated bound. At offsets
-of 20 ppm and more the signed mean of the error over 200 µs of traffic is under 0.5 ns.
+of 20 ppm and more the signed mean of the error over 200 µs of traffic is under 0.5 ns. These bounds include a delay
+of up to 250 ps on the crossing of residence counter bits 29:18 (section 9.5.1).
 
 Time followers
 --------------
@@ -631,6 +632,13 @@ passes it to the follower and to the queue mailbox. The crossings are listed bel
      - 1
 
 The hold, acknowledge and lock chains reset high, so that only a low level seen after a reset counts.
+
+The constraints time every crossing as a data path alone, without the clock trees. The Gray code reaches the
+first synchronizer stage in 30 to 180 ps, which keeps the skew between its bits within 150 ps. The snapshot,
+the settings copy, the mailbox entry and every other synchronizer input arrive within one core period. The
+Gray delay, together with the core clock latency at the Gray register less the receive clock latency at the
+first stage, goes one for one into every ingress time. The accuracy of section 9.4 holds while that sum stays
+within 250 ps, which the layout check requires.
 
 Acquisition
 ~~~~~~~~~~~
@@ -1034,7 +1042,9 @@ interrupt cause one cycle later. The capture carries the time and step epoch bel
 The change lies within the increment before E_a, and C removes the synchronizer delay to the middle of that
 increment. Let τ also denote the time of day at the change, taken as linear between core edges. When no
 load or step takes effect at E_a or E_{a+1} and the increment does not change, the capture error is bounded
-by abs(C − τ) ≤ I/2 + 0.5 ns + 1/128 ns + 2r. At the reset increment without a slew this is 1.79 ns. A change
+by abs(C − τ) ≤ I/2 + 0.5 ns + 1/128 ns + 2r. At the reset increment without a slew this is 1.79 ns. Here τ is
+taken at the first synchronizer stage, and the wire from the i_event pin to it, at most 0.2 ns, adds to the
+bound at the pin. A change
 at or near a core edge may be taken by either edge, and the bound holds for both. A load or step at E_a or
 E_{a+1} gives C in the new time scale together with the new epoch.
 
