@@ -563,8 +563,8 @@ function of time. At each rising core edge R_cont equals the value that the coun
 between core edges it is linear. Once the follower is locked, every ingress operand is within 2.56 ns of its
 ideal at receive-clock offsets from −100 to +100 ppm with slow phase wander, at the reset gains, also while a
 PHC_INCR_NS write moves the residence rate by up to ±1,500 ppm. Other gains have no stated bound. At offsets
-of 20 ppm and more the signed mean of the error over 200 µs of traffic is under 0.5 ns. These bounds include a delay
-of up to 250 ps on the crossing of residence counter bits 29:18 (section 9.5.1).
+of 20 ppm and more the signed mean of the error over 200 µs of traffic is under 0.5 ns. These bounds include a
+delay of up to 250 ps on the crossing of residence counter bits 29:18 (section 9.5.1).
 
 Time followers
 --------------
@@ -1040,13 +1040,12 @@ interrupt cause one cycle later. The capture carries the time and step epoch bel
      - The binary step epoch visible in cycle a+1
 
 The change lies within the increment before E_a, and C removes the synchronizer delay to the middle of that
-increment. Let τ also denote the time of day at the change, taken as linear between core edges. When no
-load or step takes effect at E_a or E_{a+1} and the increment does not change, the capture error is bounded
-by abs(C − τ) ≤ I/2 + 0.5 ns + 1/128 ns + 2r. At the reset increment without a slew this is 1.79 ns. Here τ is
+increment. Let τ also denote the time of day at the change, taken as linear between core edges. When no load
+or step takes effect at E_a or E_{a+1} and the increment does not change, the capture error is bounded by
+abs(C − τ) ≤ I/2 + 0.5 ns + 1/128 ns + 2r. At the reset increment without a slew this is 1.79 ns. Here τ is
 taken at the first synchronizer stage, and the wire from the i_event pin to it, at most 0.2 ns, adds to the
-bound at the pin. A change
-at or near a core edge may be taken by either edge, and the bound holds for both. A load or step at E_a or
-E_{a+1} gives C in the new time scale together with the new epoch.
+bound at the pin. A change at or near a core edge may be taken by either edge, and the bound holds for both. A
+load or step at E_a or E_{a+1} gives C in the new time scale together with the new epoch.
 
 Each input level must be held for at least two core cycles to be seen. Two inputs captured in the same cycle
 carry the same time. Each input has its own capture, which stays on o_capture_time and o_capture_epoch until
