@@ -57,9 +57,9 @@ module agr_rxcfg
   // Late copy of the receive reset
   // ==========================================================================
   // The ready level falls and the toggles clear two cycles into a receive
-  // reset, so a toggle change made just before the reset reaches the core
-  // while ready is still seen high, and the clearing arrives after ready is
-  // seen low. A receive reset must therefore last at least five cycles.
+  // reset, so a toggle change made at the first edge of the reset reaches the
+  // core while ready is still seen high, and the clearing arrives after ready
+  // is seen low. A receive reset must therefore last at least five cycles.
   localparam int RESET_DELAY = 2;
 
   logic [RESET_DELAY-1:0] rst_delay_r;
@@ -293,16 +293,15 @@ module agr_rxcfg
   // Event toggles
   // ==========================================================================
   logic [2:0] toggle_r;
-  logic [2:0] toggle_events;
 
-  // events are taken only outside reset, also while the clearing waits
-  assign toggle_events = i_events & {3{i_rst_n}};
-
+  // The events are taken unmasked. The event of the cycle that the first
+  // reset edge ends belongs to a frame that left whole, and the path clears
+  // its events at that edge, so none follows while the clearing waits.
   always_ff @(posedge i_clk) begin
     if (!hold_rst_n) begin
       toggle_r <= '0;
     end else begin
-      toggle_r <= toggle_r ^ toggle_events;
+      toggle_r <= toggle_r ^ i_events;
     end
   end
 
@@ -379,7 +378,7 @@ module agr_rxcfg
   assert property (@(posedge i_clk) $fell(i_rst_n) |=> !i_rst_n [* 4]);
 
   a_toggles_held_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n && hold_rst_n |=> $stable(toggle_r));
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n && hold_rst_n |=> $stable(toggle_r));
 
   a_cleared_late :
   assert property (@(posedge i_clk) !hold_rst_n |=> !ready_r && toggle_r == '0);
