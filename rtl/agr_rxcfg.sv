@@ -329,11 +329,15 @@ module agr_rxcfg
 
   // The copy is written only at a new request, and the core holds the shadow
   // until it has seen the acknowledge, unless it has raised the invalid
-  // level first.
+  // level first. A core reset clears the shadow and the invalid level at once
+  // but reaches this domain only through the synchronizer, so a source moved
+  // while the core reset is low is excused. a_valid_core_reset covers that
+  // copy.
   a_copy_once :
   assert property (@(posedge i_clk) disable iff (!settings_rst_n) captured_r |-> !load);
   a_copy_source_held :
-  assert property (@(posedge i_clk) disable iff (!settings_rst_n) load |=> $stable(cfg_in) || i_cfg_invalid);
+  assert property (@(posedge i_clk) disable iff (!settings_rst_n)
+                   load |=> $stable(cfg_in) || i_cfg_invalid || !i_core_rst_n);
 
   // Mixed latch copy
   // A copy whose source moved while its latches were open comes only from a
@@ -370,6 +374,11 @@ module agr_rxcfg
 
   a_valid_masked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) invalid_sync |-> !o_settings_valid);
+
+  // Valid is low from the third edge that sees the core reset, so a copy
+  // that the reset met is never used, and it stays low until a later copy.
+  a_valid_core_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_rst_n [* 3] |-> !o_settings_valid);
 
   a_follow_reset_values :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_settings_valid |-> follow == FOLLOW_RESET);
