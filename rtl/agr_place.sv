@@ -374,12 +374,14 @@ module agr_place
   // checksum unit has the value in time.
   assign compute_l2_long = corr_en && !class_udp && upper_r && at_corr && corr_pass;
   assign compute_l2 = lead_long && compute_l2_long;
-  assign compute_udp = corr_en && class_udp && !stopped && i_out_data && at_udp_add_r;
 
-  // The checks and the byte-63 decision are not final yet, so this load
-  // decides nothing and the passes still gate the placement. A superseded
-  // frame is left out, because its time operand may already belong to the
-  // next frame. Such a frame ends too soon to pass the check.
+  // The lane-2 and UDP adds come before the correction check and the byte-63
+  // decision, so they decide nothing and the passes still gate the placement.
+  // A superseded frame is left out of both, because its time operand may
+  // already belong to the next frame. Such a frame ends too soon to pass the
+  // check.
+  assign compute_udp = corr_en && class_udp && !stopped && !i_superseded && i_out_data &&
+      at_udp_add_r;
   assign compute_l2_ahead = corr_en && !class_udp && !upper_r && !stop_r && !i_superseded &&
       i_out_data && at_corr_ahead_r;
 
@@ -678,6 +680,10 @@ module agr_place
   // the direct sum starts at lane 6
   a_direct_lanes :
   assert property (direct_mask != '0 |-> corr_lane == 3'(CORR_LANE_HIGH) && !class_udp);
+
+  // no superseded frame loads a correction, in either direction
+  a_superseded_unloaded :
+  assert property (o_corr_load |-> !i_superseded);
 
   // the second correction word always follows a loaded value
   a_corr_next_loaded :
