@@ -12,6 +12,7 @@ module agr_csum
     input  widx_t                    i_out_widx,
     input  logic                     i_out_data,
     input  logic                     i_out_sof,
+    input  logic                     i_out_sof_r,
     // only the class, the offsets and the checksum flags are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_desc_t              i_desc,
@@ -229,9 +230,8 @@ module agr_csum
 
   // A step picked on the last data word of a frame is still set in the next
   // cycle, which on ingress can be the fold cycle of the next frame. The
-  // start decode drops every step term there. It settles late, so it gates
-  // the terms after their selects.
-  assign live           = !INGRESS || !i_out_sof;
+  // registered start drops every step term there, after their selects.
+  assign live           = !INGRESS || !i_out_sof_r;
 
   // ==========================================================================
   // Old words

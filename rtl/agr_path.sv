@@ -84,6 +84,20 @@ module agr_path
 
   assign o_word = line[DEPTH];
 
+  // The start of the word that R5 takes, from a register, for the late gates
+  // of the checksum unit. The decode of R5 itself is too slow for them.
+  logic out_sof_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_sof_r <= 1'b0;
+    end else begin
+      out_sof_r <= filled_r[DEPTH-2] &&
+          ((line[DEPTH-2].ctrl[0] && line[DEPTH-2].data[7:0] == CH_START) ||
+           (line[DEPTH-2].ctrl[4] && line[DEPTH-2].data[39:32] == CH_START));
+    end
+  end
+
   // L2 correction bytes added in this cycle
   always_comb begin
     last_nxt = fcs_word;
@@ -310,6 +324,7 @@ module agr_path
       .i_out_widx     (out_widx),
       .i_out_data     (out_data),
       .i_out_sof      (out_sof),
+      .i_out_sof_r    (out_sof_r),
       .i_desc         (csum_desc),
       .i_corr_en      (corr_en),
       .i_flags_clr    (flags_clr),
@@ -357,6 +372,10 @@ module agr_path
   default clocking @(posedge i_clk);
   endclocking
   default disable iff (!i_rst_n);
+
+  // the registered start follows the decode of R5
+  a_out_sof_early :
+  assert property (out_sof_r == out_sof);
 
   // previous cycle, for the checks below
   gmii_word_t              last_r5;

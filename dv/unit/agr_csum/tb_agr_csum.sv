@@ -99,6 +99,7 @@ module tb_agr_csum;
         .i_out_widx     (out_widx),
         .i_out_data     (out_data),
         .i_out_sof      (out_sof),
+        .i_out_sof_r    (out_sof),
         .i_desc         (desc),
         .i_corr_en      (corr_en[unit]),
         .i_flags_clr    (flags_clr[unit]),
