@@ -1470,8 +1470,9 @@ The global registers are listed below.
      - W1C
      - 0
      - Bit p is set when port p's ingress part was dropped or its receive reset cleared its settings. A
-       receive reset sets the bit and COMMIT_DROP when the core sees RX_READY fall, so one that starts during
-       a core reset sets neither
+       receive reset sets the bit and COMMIT_DROP when the core sees RX_READY fall. One whose first edge
+       comes four or more core cycles before the end of a core reset sets neither, and one that starts later
+       in the core reset may set both
 
 The settings shadow and commit registers are listed below. Writes to any of them, and to the follower
 registers, while SET_COMMIT.BUSY is set are refused.

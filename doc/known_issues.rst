@@ -227,7 +227,22 @@ The checks below are narrower than their names suggest, or were not run in full.
    * - Mean ingress error under 0.5 ns over 200 µs at 20 ppm and more
      - Met as a signed mean (at most 0.12 ns, tests time_accuracy_a, time_accuracy_b and
        time_accuracy_wander at seeds 1 to 3). The mean of the magnitude is 0.54 to 0.70 ns. The tests run at
-       the reset gains only.
+       the reset gains only. The top-level tests take the Gray code of the residence counter with no wire
+       delay. tb_agr_tfollow runs the follower with 250 ps on every Gray bit, and with 100 to 250 ps from
+       bit to bit, at ±20, ±50 and ±100 ppm. Its worst signed mean is −0.475 ns at +20 ppm, 25 ps inside the
+       limit, and its worst error 1.73 ns. The one-port layout gives a Gray delay plus clock latency
+       difference of 172 to 183 ps at the slow corner and 86 to 90 ps at the fast one (make pnr).
+   * - Clock latency difference at the Gray crossing
+     - The difference between the core clock latency at the Gray register and the receive clock latency at
+       the first synchronizer stage goes into every ingress time, and no constraint bounds it. make pnr
+       reports it and fails when it and the Gray delay together exceed 250 ps. The default build, whose Gray
+       register drives four followers, is not laid out, so its figures are not known. In make synth the
+       Gray bound of 180 ps is met with 5.9 ps to spare by ideal clocks.
+   * - Residence rate steps of ±1,500 ppm
+     - time_rate_step steps the rate by +1,500 and −1,500 ppm with ports at −100, −20, +20 and +100 ppm and
+       finds a worst error of 1.69 ns. At a receive offset of −100 ppm a step of +1,500 ppm needs about
+       1,600 ppm of correction, past the integral range of about ±1,520 ppm, and the proportional term takes
+       the rest. Each phase lasts 20 µs, so its mean is printed but not checked against the 0.5 ns limit.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
