@@ -90,7 +90,7 @@ module agr_regs
   localparam int TIMER_W = 8;
   localparam int ACK_STAGES = 2;
   localparam int READY_STAGES = 2;
-  localparam int TOGGLE_STAGES = READY_STAGES + 1;
+  localparam int TOGGLE_STAGES = 2;
   localparam int SETTLE_W = TOGGLE_STAGES + 1;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_KINDS = 3;
@@ -713,11 +713,6 @@ module agr_regs
       .o_q    (ready_sync)
   );
 
-  // One stage longer than the ready level, so the first events after a
-  // receive reset are not taken into the baseline. The receive side holds
-  // its ready level for two cycles into the reset and clears the toggles
-  // with its fall, so the last events before the reset still count and the
-  // jump of the clearing arrives while the ready level is seen low.
   agr_sync #(
       .WIDTH (NUM_PORTS * 3),
       .STAGES(TOGGLE_STAGES)
@@ -733,7 +728,10 @@ module agr_regs
   // ==========================================================================
   // The toggle baseline is retaken while the chains refill after a core
   // reset. The settle delay masks every change until then, so the previous
-  // toggles need no reset.
+  // toggles need no reset. The receive side clears its toggles by its fourth
+  // edge into a core reset, which a reset of five cycles puts ahead of the
+  // first sample here, so only toggles left by a stopped receive clock can
+  // differ from the reset value of the chains.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r <= '0;
@@ -752,8 +750,8 @@ module agr_regs
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_hits
     logic [2:0] rx_change;
 
-    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) &
-                       {3{settle_r[SETTLE_W-1] & ready_sync[p]}};
+    // The toggles hold through a receive reset, so every change is an event.
+    assign rx_change = (toggle_sync[p] ^ toggle_prev_r[p]) & {3{settle_r[SETTLE_W-1]}};
 
     // toggle bits follow the path_events_t packing
     assign tx_hit[p][KIND_EDITED] = i_tx_events[p].edited;

@@ -27,18 +27,19 @@ module agr_rxcfg
   // ==========================================================================
   // Crossings from the core
   // ==========================================================================
-  logic core_rst_n_sync;
+  logic core_rst_level;
   logic invalid_sync;
 
+  // not reset, so a receive reset leaves it alone, and it settles in two cycles of any core reset
   agr_sync #(
       .WIDTH      (1),
       .STAGES     (SYNC_STAGES),
       .RESET_VALUE(1'b0)
   ) u_core_rst_sync (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(1'b1),
       .i_d    (i_core_rst_n),
-      .o_q    (core_rst_n_sync)
+      .o_q    (core_rst_level)
   );
 
   // resets to invalid so that nothing is trusted before the first sample
@@ -56,14 +57,13 @@ module agr_rxcfg
   // ==========================================================================
   // Late copy of the receive reset
   // ==========================================================================
-  // The ready level falls and the toggles clear two cycles into a receive
-  // reset, so a toggle change made at the first edge of the reset reaches the
-  // core while ready is still seen high, and the clearing arrives after ready
-  // is seen low. A receive reset must therefore last at least five cycles.
+  // The ready level falls two cycles into a receive reset and rises at its
+  // end, which sets the timing of RX_READY and of the drop it reports.
   localparam int RESET_DELAY = 2;
 
   logic [RESET_DELAY-1:0] rst_delay_r;
   logic                   hold_rst_n;
+  logic                   core_rst_n_sync;
 
   // plain delay line of the reset itself, so it has no reset of its own
   always_ff @(posedge i_clk) begin
@@ -71,6 +71,10 @@ module agr_rxcfg
   end
 
   assign hold_rst_n = i_rst_n | rst_delay_r[RESET_DELAY-1];
+
+  // The core reset level reads as in reset from the first edge of a receive
+  // reset until two edges after it, as a synchronizer reset with it would.
+  assign core_rst_n_sync = core_rst_level & (&rst_delay_r);
 
   // ==========================================================================
   // Handshake and settings copy
@@ -294,11 +298,12 @@ module agr_rxcfg
   // ==========================================================================
   logic [2:0] toggle_r;
 
-  // The events are taken unmasked. The event of the cycle that the first
-  // reset edge ends belongs to a frame that left whole, and the path clears
-  // its events at that edge, so none follows while the clearing waits.
+  // Only the core reset clears the toggles. The path gives no event from the
+  // first edge of a receive reset until it leaves it, so the toggles hold
+  // through that reset, and the event of the cycle that its first edge ends
+  // crosses like any other.
   always_ff @(posedge i_clk) begin
-    if (!hold_rst_n) begin
+    if (!core_rst_level) begin
       toggle_r <= '0;
     end else begin
       toggle_r <= toggle_r ^ i_events;
@@ -386,11 +391,21 @@ module agr_rxcfg
   a_reset_length :
   assert property (@(posedge i_clk) $fell(i_rst_n) |=> !i_rst_n [* 4]);
 
+  // the path's events are registered and cleared by its reset
+  a_no_event_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> i_events == '0);
+
   a_toggles_held_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n && hold_rst_n |=> $stable(toggle_r));
+  assert property (@(posedge i_clk) !i_rst_n ##1 core_rst_level |=> $stable(toggle_r));
+
+  a_toggles_core_reset :
+  assert property (@(posedge i_clk) !core_rst_level |=> toggle_r == '0);
 
   a_cleared_late :
-  assert property (@(posedge i_clk) !hold_rst_n |=> !ready_r && toggle_r == '0);
+  assert property (@(posedge i_clk) !hold_rst_n |=> !ready_r);
+
+  a_core_reset_seen :
+  assert property (@(posedge i_clk) !i_rst_n || $past(!i_rst_n) |=> !o_core_rst_n);
 `endif
 
 endmodule
