@@ -118,19 +118,52 @@ module tb_agr_regs #(
   // Odd seeds run the receive clocks 20 % slower than the core. Even seeds
   // run them within 0.1 % of the core, where the crossings have the least
   // margin, with a start phase that depends on the seed.
-  int rx_half;
+  // The reset sweep runs them at the nominal rate with an offset in ppm,
+  // carried as a fraction of a time unit per half period, and moves their
+  // phase by stretching one low phase.
+  localparam int PPM_SCALE = 1_000_000;
+
+  int   rx_half;
+  logic rx_sweep;
+  int   rx_ppm;
+  int   rx_stretch;
 
   initial begin
     int clock_seed;
+    int drift;
+    int delay;
     if (!$value$plusargs("seed=%d", clock_seed)) clock_seed = 1;
     rx_clk_base = 1'b0;
+    rx_sweep    = 1'b0;
+    rx_ppm      = 0;
+    rx_stretch  = 0;
+    drift       = 0;
     if (clock_seed % 2 == 1) begin
       rx_half = RX_HALF_SLOW;
     end else begin
       rx_half = CORE_HALF - 1 + clock_seed % 3;
       #((clock_seed * 397) % (2 * CORE_HALF));
     end
-    forever #(rx_half) rx_clk_base = ~rx_clk_base;
+    forever begin
+      delay = rx_half;
+      if (rx_sweep) begin
+        delay = CORE_HALF;
+        drift += rx_ppm * CORE_HALF;
+        while (drift >= PPM_SCALE) begin
+          delay++;
+          drift -= PPM_SCALE;
+        end
+        while (drift <= -PPM_SCALE) begin
+          delay--;
+          drift += PPM_SCALE;
+        end
+        if (rx_clk_base == 1'b0 && rx_stretch != 0) begin
+          delay += rx_stretch;
+          rx_stretch = 0;
+        end
+      end
+      #(delay) rx_clk_base = ~rx_clk_base;
+    end
   end
 
   // enables change only while the base clock is low, so no clock glitches
@@ -657,12 +690,24 @@ module tb_agr_regs #(
 
   // An ingress path gives at most one event per frame, so events of one port
   // are kept at least a minimum frame apart. A forced event comes at the
-  // first cycle that spacing allows.
+  // first cycle that spacing allows. Like a path, the stand-in gives no event
+  // from the first edge that samples its receive reset low until an edge
+  // samples it high, while the event of the cycle that this first edge ends
+  // belongs to a frame that left whole and is counted.
+  logic [NUM_PORTS-1:0] rx_in_reset;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx_traffic
     int gap;
 
+    always @(posedge rx_clk[p]) begin
+      rx_in_reset[p] <= !rx_rst_n[p];
+    end
+
     always @(negedge rx_clk_base) begin
-      if (gap > 0) begin
+      if (rx_in_reset[p] !== 1'b0) begin
+        gap <= 0;
+        rx_events[p] <= '0;
+      end else if (gap > 0) begin
         gap <= gap - 1;
         rx_events[p] <= '0;
       end else if (rx_burst) begin
@@ -678,7 +723,7 @@ module tb_agr_regs #(
     end
 
     always @(posedge rx_clk[p]) begin
-      if (rx_rst_n[p] && rx_counted[p]) begin
+      if (rx_counted[p]) begin
         logic [2:0] bits;
         bits = event_bits(rx_events[p]);
         for (int k = 0; k < 3; k++) expected_count[p][k] += 32'(bits[k]);
@@ -1177,8 +1222,8 @@ module tb_agr_regs #(
     rx_traffic = '1;
     rx_cycles(200 + seed % 17);
 
-    // An event in the last cycle before a reset of the shortest length
-    // allowed. Events during the reset are not counted.
+    // An event in the cycle before the one that the first reset edge ends,
+    // with a reset of the shortest length allowed.
     rx_forced[0] = 1'b1;
     wait (rx_forced_done[0] === 1'b1);
     @(negedge rx_clk_base);
@@ -1310,12 +1355,13 @@ module tb_agr_regs #(
     check_counters();
   endtask
 
-  // Core reset of the shortest length while every egress path sends events
-  // at the shortest spacing. A counter read waits through the reset and ends
-  // in the first cycle after it, and reads of ID, of every register with a
-  // reset value and of every counter follow back to back. Ingress events
-  // pause across the reset and resume in its first cycle, and the final
-  // counts must be exact. Settings written before the reset must be gone.
+  // Core reset of the shortest length, five cycles of the slowest clock,
+  // while every egress path sends events at the shortest spacing. A counter
+  // read waits through the reset and ends in the first cycle after it, and
+  // reads of ID, of every register with a reset value and of every counter
+  // follow back to back. Ingress events pause across the reset and resume
+  // once the receive domains have seen its end, and the final counts must be
+  // exact. Settings written before the reset must be gone.
   task automatic test_short_reset();
     logic [31:0] rdata;
     logic        err;
@@ -1323,6 +1369,8 @@ module tb_agr_regs #(
     time         done_time;
     int          port;
     int          kind;
+    int          length;
+    length = (5 * (rx_half > CORE_HALF ? rx_half : CORE_HALF) + CORE_HALF - 1) / CORE_HALF;
     commit_live(0, random_shadow());
     write_shadow(1, random_shadow());
     write_ok(IRQ_ENABLE, 32'h0000_01FF);
@@ -1345,11 +1393,10 @@ module tb_agr_regs #(
         rst_n      = 1'b0;
         rx_burst   = 1'b0;
         rx_counted = '0;
-        repeat (3) @(negedge clk);
+        repeat (length) @(negedge clk);
         rst_n        = 1'b1;
         release_time = $time;
-        @(posedge clk);
-        #1;
+        rx_cycles(CORE_RESET_CROSSING);
         rx_counted = '1;
         rx_burst   = 1'b1;
       end
@@ -1423,6 +1470,139 @@ module tb_agr_regs #(
     read_check(PORT_STATUS, ALL_READY);
   endtask
 
+  // Receive resets at random phases
+  // Each run moves the receive phase, sets an offset within 100 ppm, and
+  // resets one port for 5 to 8 cycles. One event is in the cycle that the
+  // first reset edge ends and one in the first cycle after the reset, while
+  // the other ports send random traffic. Every counter must then match the
+  // model, which counts both events once and nothing during the reset. A run
+  // that misses is counted and the model is retaken from the counters.
+  localparam int SWEEP_RUNS = 64;
+  localparam int PPM_MAX = 100;
+
+  int sweep_misses;
+
+  task automatic sweep_clock();
+    rx_ppm = int'(random_below(2 * PPM_MAX + 1)) - PPM_MAX;
+    @(negedge rx_clk_base);
+    rx_stretch = random_below(2 * CORE_HALF);
+  endtask
+
+  task automatic force_rx_event(input int port);
+    rx_forced[port] = 1'b1;
+    wait (rx_forced_done[port] === 1'b1);
+    rx_forced[port]      = 1'b0;
+    rx_forced_done[port] = 1'b0;
+  endtask
+
+  task automatic compare_counters(input string label);
+    logic [31:0] value;
+    logic        miss;
+    repeat (COUNT_DELAY + CROSS_CYCLES) @(negedge clk);
+    miss = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 3; k++) begin
+        read(counter_addr(p, k), value);
+        if (value != expected_count[p][k]) begin
+          $display("%s, %0d ppm: counter 0x%03x read %0d, expected %0d at %0t", label, rx_ppm,
+                   counter_addr(p, k), value, expected_count[p][k], $time);
+          expected_count[p][k] = value;
+          miss = 1'b1;
+        end
+      end
+    end
+    if (miss) sweep_misses++;
+  endtask
+
+  task automatic test_rx_reset_sweep();
+    int port;
+    int length;
+    sweep_misses = 0;
+    rx_sweep     = 1'b1;
+    tx_traffic   = 1'b0;
+    rx_counted   = '1;
+    for (int run = 0; run < SWEEP_RUNS; run++) begin
+      port       = run % NUM_PORTS;
+      length     = RX_RESET_MIN + random_below(4);
+      rx_traffic = ~(NUM_PORTS'(1) << port);
+      sweep_clock();
+      rx_cycles(4 + random_below(8));
+
+      force_rx_event(port);
+      rx_rst_n[port] = 1'b0;
+      rx_cycles(length);
+      @(negedge rx_clk_base);
+      rx_rst_n[port] = 1'b1;
+      force_rx_event(port);
+
+      rx_traffic = '0;
+      rx_cycles(4);
+      compare_counters($sformatf("receive reset run %0d, port %0d, %0d cycles", run, port, length));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) confirmed_ok[p] = 1'b0;
+    write_ok(RX_DROPPED, ALL_READY);
+    write_ok(IRQ_STATUS, 32'h1);
+    if (sweep_misses != 0) begin
+      fail($sformatf("%0d of %0d receive reset runs miscounted", sweep_misses, SWEEP_RUNS));
+    end
+  endtask
+
+  // Core reset in traffic
+  // Traffic of both directions runs into a core reset of five to eight
+  // cycles of the slowest clock and stops two cycles before its end. The
+  // reset clears the counters and no event follows it, so every counter must
+  // read zero. Traffic then resumes and must be counted exactly.
+  localparam int CORE_RUNS = 16;
+
+  task automatic test_core_reset_sweep();
+    int length;
+    sweep_misses = 0;
+    rx_sweep     = 1'b1;
+    for (int run = 0; run < CORE_RUNS; run++) begin
+      sweep_clock();
+      length     = (rx_ppm > 0 ? RX_RESET_MIN + 1 : RX_RESET_MIN) + random_below(4);
+      tx_traffic = 1'b1;
+      rx_traffic = '1;
+      rx_counted = '1;
+      rx_cycles(30 + random_below(30));
+      @(negedge clk);
+      rst_n      = 1'b0;
+      tx_traffic = 1'b0;
+      rx_counted = '0;
+      fork
+        begin
+          repeat (length) @(negedge clk);
+          rst_n = 1'b1;
+        end
+        begin
+          repeat (length - 3) @(negedge clk);
+          @(negedge rx_clk_base);
+          rx_traffic = '0;
+        end
+      join
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        expected_tx[p]  = SETTINGS_RESET;
+        tx_loaded[p]    = 1'b0;
+        confirmed_ok[p] = 1'b0;
+        pending_ok[p]   = 1'b0;
+      end
+      compare_counters($sformatf("core reset run %0d, %0d cycles", run, length));
+
+      rx_counted = '1;
+      rx_traffic = '1;
+      tx_traffic = 1'b1;
+      rx_cycles(40 + random_below(20));
+      tx_traffic = 1'b0;
+      rx_traffic = '0;
+      rx_cycles(4);
+      compare_counters($sformatf("traffic after core reset run %0d", run));
+    end
+    rx_sweep = 1'b0;
+    if (sweep_misses != 0) begin
+      fail($sformatf("%0d of %0d core reset runs miscounted", sweep_misses, 2 * CORE_RUNS));
+    end
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -1481,6 +1661,8 @@ module tb_agr_regs #(
     test_counter_delay();
     test_read_load();
     test_short_reset();
+    test_rx_reset_sweep();
+    test_core_reset_sweep();
     commit_live(3, random_shadow());
 
     $display("TEST PASSED tb_agr_regs");
