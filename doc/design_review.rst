@@ -990,3 +990,57 @@ The levers below were measured and not kept, or not built.
 
 The final run of make synth, with every kept lever merged, gives 60,461 cells, 9,970 flip-flops and 3,770
 latches, against 62,508 cells, 9,970 flip-flops and 3,766 latches before.
+
+Review of the receive-reset hand-off
+====================================
+
+A receive reset cleared the ingress event toggles two receive cycles in, and the core counted a toggle change
+only while it saw the port's ready level high. A note proposed to clear the toggles and drop the ready level
+three cycles in, so that the toggle change of the last event before the reset would reach the core ahead of
+the ready fall. Before its RTL the note was reviewed against the requirements and the specification alone by
+one reviewer who had no part in it. Every synchronized bit was taken as captured at the first core edge after
+its change or one edge later, independently of the others, at receive clocks within ±100 ppm and resets of
+five cycles. The note was dropped, and the fix below replaces the fix of finding 5 of the first review for the
+receive reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The last event before a receive reset, at the first reset edge, with its toggle captured one edge late
+       and the ready fall captured early. With the fall two cycles in the change is masked at any clock
+       offset, and with the fall three cycles in still at positive offsets. The frame left whole and is
+       never counted.
+     - Serious
+     - The toggles are no longer cleared by a receive reset. The path gives no event while it is in reset,
+       so they hold, and the core counts every toggle change outside the settle window after a core reset,
+       with no gate by the ready level. Only the core reset clears the toggles, through a synchronizer of the
+       core reset level that the receive reset does not move.
+     - tb_agr_regs and tb_agr_regs_p8 (receive reset sweep with random phases, offsets and per-bit crossing
+       delays), top-level rx_reset_term, rx_reset_sweep0 and rx_reset_sweep2
+   * - 2
+     - A receive reset of five cycles. The clearing of the toggles, launched three cycles in, is captured
+       late and the ready rise at the end of the reset early, so the clearing is counted as events.
+     - Serious
+     - As finding 1. A receive reset moves no toggle.
+     - tb_agr_regs and tb_agr_regs_p8 (receive reset sweep, resets of 5 to 8 cycles)
+   * - 3
+     - A ready fall three cycles into the reset at a receive clock of −100 ppm reaches PORT_STATUS seven core
+       cycles after the first reset edge, past the specified six.
+     - Serious
+     - The ready level keeps its fall two cycles into the reset.
+     - tb_agr_regs (RX_READY and RX_DROPPED read six core cycles after the first reset edge)
+   * - 4
+     - A receive reset that starts in the last cycles of a core reset. The core sees the ready level high
+       after its own reset and then sees it fall, so RX_DROPPED and COMMIT_DROP are set, against the sentence
+       that such a reset sets neither.
+     - Minor
+     - The specification gives the bound instead: a receive reset whose first edge comes four or more core
+       cycles before the end of a core reset sets neither, and a later one may set both.
+     - Not run. Worked through by the reviewer only

@@ -894,9 +894,11 @@ valid, because the valid bit clears within the same five receive cycles.
 Counters and interrupts
 =======================
 
-Each counter is 32 bits and wraps. Ingress events cross to the core as one toggle per event type. Neither a
-reset of one side nor the start of traffic creates or loses a count: the core takes a new baseline without
-counting when it leaves reset and while the port's receive domain is in reset.
+Each counter is 32 bits and wraps. Ingress events cross to the core as one toggle per event type. A path gives
+no event while it is in reset, so the toggles hold through a receive reset, and such a reset neither creates
+nor loses a count. A core reset clears the counters and the toggles, and the core takes a new baseline without
+counting as it leaves reset. An ingress event whose pulse ends at one of the first three receive edges after
+the end of a core reset can be lost.
 
 The counters are held in a latch array with one row per port and kind. Events collect in a pending count per
 row, and a pointer visits one row per core cycle. It reads the row, adds the row's pending count and writes the
