@@ -70,7 +70,7 @@ figure here comes from the make target named with it.
    * - Target
      - Status
    * - At most 60,000 cells for the default build (make synth)
-     - Missed. make synth reports 60,461 cells. Two earlier attempts at the path split agr_edit, built the
+     - Missed. make synth reports 60,704 cells. Two earlier attempts at the path split agr_edit, built the
        time operands in halves, gave the FCS unit one data matrix and the checksum unit one shared sum, and
        made the queue storage a latch array. A third clocked every register group that loads on a condition
        through a gated bank (agr_bank), moved the event counters into a latch array, took the follower
@@ -91,29 +91,31 @@ figure here comes from the make target named with it.
        clocking or storage: the correction add increments one sum per block, the one-byte FCS fold gates its
        first byte, the egress seconds are stepped by adders idle in the wrap step, the parser view, the event
        compares, the slew select, the register read and the queue's intake fold were narrowed (60,461). The
-       eight paths take 43,013 cells against their budget of 40,000. Levers that were measured and not kept
+       repairs that followed (the ingress checksum gated in the start word by a registered start, the UDP add
+       kept from superseded frames and the event toggles held through a receive reset) and the draw of
+       synthesis took the total to 60,704. The eight paths take 43,206 cells against their budget of 40,000. Levers that were measured and not kept
        are listed in sections 10 and 11 of the design review record. Blocks of unchanged RTL move by up to
        about 230 cells between draws of synthesis, which is as large as most levers left.
    * - 2.56 ns on every clock with a tenth of the period to spare at synthesis (make synth)
-     - The clock is met and the margin is missed. By ideal clocks before repair the worst slack is 0 ps,
-       on clock-gate latches that borrow time from their open phase, and the worst flip-flop endpoint has
-       94 ps to spare (the slew amount of agr_phc). The synthesis tool's estimate of the layout meets the
-       clock with 20 ps to spare, on the path from a counter latch of agr_regs through the register read to
-       o_prdata. In the draws of the last area work the estimate ranged from 1 to 22 ps to spare, and the
-       path from the FCS start flag of an egress path through the CRC network into R6 was the latest in
-       most of them. Every change of the RTL draws the cells of every block
-       anew, so the result is not robust. During the sixth area attempt the paths into R6 ran between about
-       −35 and +73 ps over draws of nearly the same RTL, the time-of-day sum of agr_phc between −31 and
-       +154 ps before its upper half was split into kept carry-select halves (at least 231 ps over six
-       draws after), and the slew amount between −6 and +164 ps. The slew amount is the one left with a
-       small margin: the rate reaches its compare from a latch bank in half a cycle, and the remainder
-       through about 32 bits of carry. make synth runs one seed of synthesis. Runs at other seeds during the
-       last area work showed negative slack of up to 21.5 ps on intermediate register-file RTL, and the
-       final RTL was synthesized at the default seed only. The layout of the one-port build meets the clock
-       at both corners (section 3).
+     - The clock is met by ideal clocks and the margin is missed. The worst slack is 0 ps, on clock-gate
+       latches that borrow time from their open phase. The worst flip-flop endpoints are the Gray bits of
+       the residence counter at the followers, 5.9 ps inside their bound of 180 ps, and apart from them the
+       ingress checksum sum with 87 ps to spare. The synthesis tool's estimate of the layout misses the clock
+       by 97 ps, at the first stage of each follower's Gray synchronizer. The estimate gives every pin one
+       time by which its data is needed, so the 180 ps bound of the Gray code also falls on the synchronous
+       reset from i_rx_rst_n that enters the same pin, a path that the per-path timing of synthesis meets.
+       The one-port layout meets every path at both corners (section 3). Before the crossing bounds the
+       estimate met the clock with 20 ps to spare, on the path from a counter latch of agr_regs to o_prdata.
+       Every change of the RTL draws the cells of every block anew, so the result is not robust. During the
+       sixth area attempt the paths into R6 ran between about −35 and +73 ps over draws of nearly the same
+       RTL, the time-of-day sum of agr_phc between −31 and +154 ps before its upper half was split into kept
+       carry-select halves, and the slew amount between −6 and +164 ps. make synth runs one seed of
+       synthesis. Runs at other seeds during the last area work showed negative slack of up to 21.5 ps on
+       intermediate register-file RTL, and the final RTL was synthesized at the default seed only.
    * - Budgets of the blocks (make synth, table in the README)
-     - The paths, the queue with its mailboxes and agr_phc are over their cell budgets. The flip-flop budget
-       was rebuilt from one run and keeps no margin. The design is 30 flip-flops under the target.
+     - The paths, the queue with its mailboxes, agr_phc and agr_tfollow are over their cell budgets. The
+       flip-flop budget was rebuilt from one run and keeps no margin. The design is 37 flip-flops under the
+       target.
 
 Limits of the checks
 ====================
