@@ -240,11 +240,20 @@ The checks below are narrower than their names suggest, or were not run in full.
        reports it and fails when it and the Gray delay together exceed 250 ps. The default build, whose Gray
        register drives four followers, is not laid out, so its figures are not known. In make synth the
        Gray bound of 180 ps is met with 5.9 ps to spare by ideal clocks.
+   * - Receive clock stopped during a core reset
+     - Only the core reset clears a port's ingress event toggles, as the receive domain sees it through its
+       synchronizer. A receive clock that stops after that synchronizer has seen the reset but before the
+       toggles clear, or through the whole of the first core reset, leaves the toggles as they were. When the
+       clock resumes after the core reset they clear, and the core counts up to one event of each kind.
+       After the first core reset such a clock leaves the toggles unknown in simulation. No test stops a
+       receive clock during a core reset.
    * - Residence rate steps of ±1,500 ppm
      - time_rate_step steps the rate by +1,500 and −1,500 ppm with ports at −100, −20, +20 and +100 ppm and
        finds a worst error of 1.69 ns. At a receive offset of −100 ppm a step of +1,500 ppm needs about
        1,600 ppm of correction, past the integral range of about ±1,520 ppm, and the proportional term takes
        the rest. Each phase lasts 20 µs, so its mean is printed but not checked against the 0.5 ns limit.
+       Its check of the 2.56 ns bound was not seen to fail: steps of ±5,000 and ±10,000 ppm, run once each
+       outside the suite, failed it through the loss of lock.
    * - Lock of a follower at gains slower than the reset gains
      - The lock filter spans 512 cycles, matched to the reset gains. At KP_SHIFT 8 a beat of the clocks took
        the filtered error just past the 0.5 ns reset bound in simulation and lock was lost for one lock
