@@ -134,16 +134,16 @@ The checks below are narrower than their names suggest, or were not run in full.
        file and of the clock-gated banks, which borrow time from the open phase and report zero slack by
        construction, with no negative total. The first layout of this design missed hold by 0.49 ps at the
        fast corner, on the gating check of a bank's clock gate whose latch and AND gate sat on different
-       leaves of the clock tree. With hold repaired to 15 ps beyond every check the worst hold slack of the
-       final layout is 12.6 ps at the fast corner and 47.0 ps at the slow one.
+       leaves of the clock tree. Hold is now repaired with a margin of 15 ps, which the repair does not reach
+       everywhere: the worst hold slack of the final layout is 12.1 ps at the fast corner and 46.2 ps at the
+       slow one.
    * - Equivalence of the routed netlist (make lec)
      - Proved in the checker's mode that lets registers move, with the control rule off because the design
        has several clocks, so glitches and crossings are unchecked. make lec-fault shows that the check can
        fail. It runs the same check on two copies of the routed netlist, one with o_pready inverted and one
        with the data input of a flip-flop behind an output inverted (o_rx_mac_ctrl[0] on the final layout),
-       and the equivalence checker refuted both with that output named, in 71 s and 83 s on the final
-       layout (103 s and 75 s, 190 s and 138 s, 140 s and 136 s, 146 s and 197 s, and 144 s and 157 s on earlier ones, with
-       o_pps on the oldest). The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
+       and the equivalence checker refuted both with that output named, in 172 s and 201 s on the final
+       layout. The targets lec-fault-xor, lec-fault-and and lec-fault-stuck
        plant a fault at the data input of a receive-path flip-flop (XOR to XNOR, AND to OR, an input stuck
        at 0), and lec-fault-xor with LEC_FAULT_INSTANCE set changed a XOR gate ten gates deep in the
        transmit CRC tree to XNOR. Each ran once on one layout and was refuted in 192 to 261 s (table in
@@ -233,7 +233,7 @@ The checks below are narrower than their names suggest, or were not run in full.
        delay. tb_agr_tfollow runs the follower with 250 ps on every Gray bit, and with 100 to 250 ps from
        bit to bit, at ±20, ±50 and ±100 ppm. Its worst signed mean is −0.475 ns at +20 ppm, 25 ps inside the
        limit, and its worst error 1.73 ns. The one-port layout gives a Gray delay plus clock latency
-       difference of 172 to 183 ps at the slow corner and 86 to 90 ps at the fast one (make pnr).
+       difference of 170 to 197 ps at the slow corner and 85 to 97 ps at the fast one (make pnr).
    * - Clock latency difference at the Gray crossing
      - The difference between the core clock latency at the Gray register and the receive clock latency at
        the first synchronizer stage goes into every ingress time, and no constraint bounds it. make pnr

@@ -101,17 +101,18 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | --- | --- | --- | --- |
 | Added latency | 6 cycles for every word of every test | exactly 6 | test |
 | Line rate | 64-byte frames at minimum gap on four ports, both directions, every frame checked | line rate | test (top.line_rate, top.time_line_rate) |
-| Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3) | within 2.56 ns | test (top.time_accuracy_a, _b, _wander) |
-| Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude) | under 0.5 ns | test (same tests) |
+| Ingress timestamp error | worst 1.47 ns at -100 to +100 ppm (seeds 1 to 3); 1.73 ns with 250 ps on every Gray bit of the residence counter; 1.69 ns across PHC_INCR_NS steps of ±1,500 ppm | within 2.56 ns | test (top.time_accuracy_a, _b, _wander, tb_agr_tfollow, top.time_rate_step) |
+| Mean ingress error over 200 µs at 20 ppm and more | at most 0.12 ns as a signed mean (0.54 to 0.70 ns as a mean magnitude); at most 0.475 ns with 250 ps on every Gray bit | under 0.5 ns | test (top.time_accuracy_a, _b, _wander, tb_agr_tfollow) |
 | Residence invariant | exact modulo 2^64 for every frame, true residence within 1.45 ns | exact | test (top.time_residence) |
-| Cells | 60,461 (missed) | at most 60,000 | synth |
-| Flip-flops | 9,970, and apart from them 3,770 latches of the queue and counter storage, the latch banks and the clock gates | at most 10,000 | synth |
-| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 94 ps on the worst flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
-| Clock by the synthesis tool's layout estimate | met with 20 ps to spare, on the path from a counter latch of agr_regs through the register read to o_prdata | 2.56 ns | synth |
-| Layout of the one-port build | 26,671 cells, 3,766.0 µm² of cells in 7,256.5 µm² of core (51.9%), every net routed, no router DRC violation | routed, no violation | pnr |
-| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 47.0 ps (WC) and 12.6 ps (BC) | no negative slack | pnr |
-| Routed netlist against its RTL | equal (NUM_PORTS=1), in 14 s | equal | lec |
-| Planted faults in the routed netlist | inverted o_pready refuted in 71 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 83 s | refuted within 900 s | lec-fault |
+| Cells | 60,704 (missed) | at most 60,000 | synth |
+| Flip-flops | 9,963, and apart from them 3,770 latches of the queue and counter storage, the latch banks and the clock gates | at most 10,000 | synth |
+| Clock by ideal clocks before repair | 0 ps worst slack (latch borrow), 5.9 ps on the Gray bits within their 180 ps bound, 87 ps on the worst other flip-flop endpoint, tenth-of-period margin missed | 2.56 ns | synth |
+| Clock by the synthesis tool's layout estimate | missed by 97 ps at the first stage of the Gray synchronizers, where the estimate applies the 180 ps Gray bound to the reset input of the same pin (known issues) | 2.56 ns | synth |
+| Layout of the one-port build | 26,767 cells, 3,778.6 µm² of cells in 7,261.1 µm² of core (52.0%), every net routed, no router DRC violation | routed, no violation | pnr |
+| Setup and hold after layout | no negative setup slack at the slow (WC) or fast (BC) corner; worst hold 46.2 ps (WC) and 12.1 ps (BC) | no negative slack | pnr |
+| Clock crossings after layout | every crossing within its bound at both corners; Gray bits 126 to 149 ps (WC) and 60 to 70 ps (BC) against 30 to 180 ps, skew 23.4 ps (WC); Gray delay plus core-minus-receive clock latency 170 to 197 ps (WC) and 85 to 97 ps (BC) | at most 250 ps | pnr |
+| Routed netlist against its RTL | equal (NUM_PORTS=1), in 63 s | equal | lec |
+| Planted faults in the routed netlist | inverted o_pready refuted in 172 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 201 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
 | Line and branch coverage | 96.8% of lines and 96.8% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs and agr_csum, which run at elaboration only) | 90% | coverage |
 | Cover points of the verification plan | 101 of 101 hit | every point hit | coverage |
@@ -125,21 +126,21 @@ that is the clock-gate latches, which borrow time from their open phase, and the
 zero.
 
 The budget per block below sums to both area targets with every unit counted. The flip-flop budget was
-rebuilt from one run of make synth, which also gives the measured figures, and every block is inside its
-flip-flop row. The cell budget is the earlier one, and the paths, the queue with its mailboxes and agr_phc
-are over their rows.
+rebuilt from one run of make synth, and every block is inside its flip-flop row. The measured figures are
+those of the final make synth. The cell budget is the earlier one, and the paths, the queue with its
+mailboxes, agr_phc and agr_tfollow are over their rows.
 
 | Block | Instances | Cells, budget | Cells, measured | Flip-flops, budget | Flip-flops, measured |
 | --- | --- | --- | --- | --- | --- |
-| agr_path | 8 | 40,000 | 43,013 | 7,240 | 7,233 (and 96 latches) |
-| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,546 | 715 | 710 (and 2,511 latches) |
-| agr_tfollow | 4 | 4,000 | 3,995 | 625 | 624 |
-| agr_phc | 1 | 3,000 | 3,227 | 570 | 566 (and 104 latches) |
-| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,227 | 560 | 553 (and 1,005 latches) |
-| agr_event | 1 | 1,500 | 1,149 | 180 | 176 (and 54 latches) |
-| agr_top (watches, synchronizers) | 1 | 500 | 304 | 110 | 108 |
+| agr_path | 8 | 40,000 | 43,206 | 7,240 | 7,238 (and 96 latches) |
+| agr_tsq and agr_tsq_mailbox | 1 and 4 | 5,000 | 5,578 | 715 | 710 (and 2,511 latches) |
+| agr_tfollow | 4 | 4,000 | 4,054 | 625 | 624 |
+| agr_phc | 1 | 3,000 | 3,235 | 570 | 567 (and 104 latches) |
+| agr_regs and agr_rxcfg | 1 and 4 | 3,500 | 3,212 | 560 | 540 (and 1,005 latches) |
+| agr_event | 1 | 1,500 | 1,125 | 180 | 176 (and 54 latches) |
+| agr_top (watches, synchronizers) | 1 | 500 | 294 | 110 | 108 |
 | Margin | | 2,500 | | 0 | |
-| Total | | 60,000 | 60,461 | 10,000 | 9,970 |
+| Total | | 60,000 | 60,704 | 10,000 | 9,963 |
 
-The flip-flop target is met and the cell target is missed by 461 cells. doc/known_issues.rst gives the
+The flip-flop target is met and the cell target is missed by 704 cells. doc/known_issues.rst gives the
 attempts and the details. No release is declared while a target is missed.
