@@ -5,7 +5,6 @@
 """Writes the frame sets of the cut-frame tests, one text file per set, in the
 format of ptp_frames.py."""
 
-import argparse
 import os
 import sys
 
@@ -13,7 +12,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 # pylint: disable=wrong-import-position
 from ptp_frames import (EVENT_PORT, EVENT_TYPES, HOST_IP4, HOST_IP6, PTP_IP4, PTP_IP6, TPID_CTAG,
-                        TYPE_NAMES, l2_frame, ptp_message, tagged, udp4_frame, with_fcs)
+                        TYPE_NAMES, l2_frame, ptp_message, tagged, udp4_frame, with_fcs,
+                        write_sets)
 from scapy.layers.inet import IP, UDP
 from scapy.layers.inet6 import IPv6
 from scapy.packet import Raw
@@ -85,14 +85,7 @@ SETS = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True, help="folder for the frame files")
-    args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    for name, build in SETS.items():
-        with open(os.path.join(args.out, name + ".txt"), "w", encoding="ascii") as handle:
-            for frame_name, frame in build():
-                handle.write(f"{frame_name} {frame.hex()}\n")
+    write_sets(SETS, __doc__)
 
 
 if __name__ == "__main__":

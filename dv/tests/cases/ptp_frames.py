@@ -444,15 +444,19 @@ SETS = {
 }
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def write_sets(sets, description):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--out", required=True, help="folder for the frame files")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    for name, build in SETS.items():
+    for name, build in sets.items():
         with open(os.path.join(args.out, name + ".txt"), "w", encoding="ascii") as handle:
             for frame_name, frame in build():
                 handle.write(f"{frame_name} {frame.hex()}\n")
+
+
+def main():
+    write_sets(SETS, __doc__)
 
 
 if __name__ == "__main__":

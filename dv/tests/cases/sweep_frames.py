@@ -5,17 +5,16 @@
 """Writes the frame sets of the sweep tests, one text file per set, in the
 format of ptp_frames.py."""
 
-import argparse
 import os
 import struct
 import sys
-from pathlib import Path
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 # pylint: disable=wrong-import-position
 from ptp_frames import (DELAY_REQ, EVENT_PORT, HOST_IP4, PTP_IP4, PTP_MAC, SYNC, TPID_CTAG,
-                        TPID_STAG, ext_header, ip_option_block, ptp_message, tagged, with_fcs)
+                        TPID_STAG, ext_header, ip_option_block, ptp_message, tagged, with_fcs,
+                        write_sets)
 from scapy.layers.inet import IP, IPOption, UDP
 from scapy.layers.inet6 import IPv6
 from scapy.packet import Raw
@@ -222,13 +221,7 @@ SETS = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True, help="folder for the frame files")
-    folder = Path(parser.parse_args().out)
-    folder.mkdir(parents=True, exist_ok=True)
-    for name, build in SETS.items():
-        text = "".join(f"{frame_name} {frame.hex()}\n" for frame_name, frame in build())
-        (folder / f"{name}.txt").write_text(text, encoding="ascii")
+    write_sets(SETS, __doc__)
 
 
 if __name__ == "__main__":
