@@ -118,4 +118,21 @@ inline Frame renumber(const Frame& frame, uint16_t sequence) {
   return copy;
 }
 
+// failures past the first few are only counted
+class Findings {
+ public:
+  Findings(Bench& b, int reported) : b_(b), reported_(reported) {}
+  void add(const std::string& text) {
+    if (++count_ <= reported_) b_.fail(text);
+  }
+  ~Findings() {
+    if (count_ > reported_) b_.fail(std::to_string(count_) + " findings in all");
+  }
+
+ private:
+  Bench& b_;
+  int reported_;
+  int count_ = 0;
+};
+
 }  // namespace steps

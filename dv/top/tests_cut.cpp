@@ -304,20 +304,7 @@ std::string describe(const FrameView& frame) {
   return text;
 }
 
-class Findings {
- public:
-  explicit Findings(Bench& b) : b_(b) {}
-  void add(const std::string& text) {
-    if (++count_ <= REPORTED) b_.fail(text);
-  }
-  ~Findings() {
-    if (count_ > REPORTED) b_.fail(std::to_string(count_) + " findings in all");
-  }
-
- private:
-  Bench& b_;
-  int count_ = 0;
-};
+using steps::Findings;
 
 // the frame after the cut one: its own edits only, bit for bit as the model gives
 void check_second(Findings& findings, const Pair& pair, const Located& frame) {
@@ -406,7 +393,7 @@ void check_first(Findings& findings, const Pair& pair, const Located& frame) {
 }
 
 void check_pairs(Run& run) {
-  Findings findings(run.b);
+  Findings findings(run.b, REPORTED);
   std::map<std::pair<bool, int>, std::unique_ptr<PathFrames>> paths;
   size_t checked = 0;
   for (const Pair& pair : run.pairs) {
@@ -472,7 +459,7 @@ struct QueueCheck {
       const agr_model::TsqTag tag = agr_model::unpack_tag(pop.tag);
       popped[{tag.ingress, tag.port}].push_back(&pop);
     }
-    Findings findings(b);
+    Findings findings(b, REPORTED);
     size_t expected = 0;
     for (int index = 0; index < NUM_PATHS; ++index) {
       const bool ingress = index >= NUM_PORTS;

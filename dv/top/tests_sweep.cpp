@@ -215,20 +215,7 @@ std::vector<Seen> frames_seen(Bench& b, int* missing) {
 // ----------------------------------------------------------------------------
 // Checks after the run
 // ----------------------------------------------------------------------------
-class Findings {
- public:
-  explicit Findings(Bench& b) : b_(b) {}
-  void add(const std::string& text) {
-    if (++count_ <= REPORTED) b_.fail(text);
-  }
-  ~Findings() {
-    if (count_ > REPORTED) b_.fail(std::to_string(count_) + " findings in all");
-  }
-
- private:
-  Bench& b_;
-  int count_ = 0;
-};
+using steps::Findings;
 
 bool trailer_usable(const Seen& frame) {
   return frame.layout.trailer >= 0 && frame.layout.trailer + 1 + (frame.lane4 ? 4 : 0) <= 2047;
@@ -260,7 +247,7 @@ Summary check_rules(Bench& b, const std::function<std::string(const Seen&)>& key
   int missing = 0;
   const auto frames = frames_seen(b, &missing);
   if (missing) b.fail(std::to_string(missing) + " frames sent did not leave whole");
-  Findings findings(b);
+  Findings findings(b, REPORTED);
   for (const Seen& frame : frames) {
     summary.checked++;
     const std::string where = std::string(frame.ingress ? "rx" : "tx") + std::to_string(frame.port) + " '" +
@@ -331,7 +318,7 @@ Summary check_rules(Bench& b, const std::function<std::string(const Seen&)>& key
 
 // every written correctionField equals C + operand terms, recomputed here modulo 2^64
 int check_fields(Bench& b) {
-  Findings findings(b);
+  Findings findings(b, REPORTED);
   int written = 0;
   for (const TimeRecord& record : b.time_records) {
     if (!record.written) continue;
@@ -680,7 +667,7 @@ void test_second_wrap(Bench& b) {
     const int written = check_fields(b);
     const Summary summary = check_rules(b, [](const Seen& frame) { return direction(frame); });
     int before = 0, after = 0, exact_end = 0, exact_start = 0, wrapped = 0, inserted = 0;
-    Findings findings(b);
+    Findings findings(b, REPORTED);
     int missing = 0;
     for (const Seen& frame : frames_seen(b, &missing)) {
       if (frame.ingress || action_of(frame.name).rfind("insert", 0) != 0) continue;
@@ -814,7 +801,7 @@ void test_checksums(Bench& b) {
       return std::string(text);
     });
     std::map<std::string, int> classes;
-    Findings findings(b);
+    Findings findings(b, REPORTED);
     for (const auto& entry : summary.keys) {
       const std::string& key = entry.first;
       const std::string dir = key.substr(0, 2);
