@@ -89,4 +89,39 @@ inline uint64_t nominal_residence(uint64_t cycle) {
   return static_cast<uint64_t>((static_cast<unsigned __int128>(cycle) * bench::INCREMENT) >> 16);
 }
 
+// ----------------------------------------------------------------------------
+// Frame passage
+// ----------------------------------------------------------------------------
+struct Passage {
+  bool found = false;       // whole at the output
+  bool error_char = false;  // error character in place of the last FCS byte
+  bool changed = false;     // any other byte differs from the input
+  size_t length = 0;        // frame bytes up to the terminate
+};
+
+// The first frame of the input words against the first frame of the output words. With from_start, a
+// frame that does not begin in the first word of either is not found.
+inline Passage compare_first(const std::vector<bench::Word>& in, const std::vector<bench::Word>& out,
+                             bool from_start) {
+  Passage passage;
+  const auto frames_in = bench::split_frames(in);
+  const auto frames_out = bench::split_frames(out);
+  if (frames_in.empty() || frames_out.empty() || !frames_in[0].terminated || !frames_out[0].terminated ||
+      (from_start && (frames_in[0].start_index != 0 || frames_out[0].start_index != 0)) ||
+      frames_in[0].bytes.size() != frames_out[0].bytes.size() || frames_in[0].bytes.empty()) {
+    return passage;
+  }
+  const bench::FrameView& before = frames_in[0];
+  const bench::FrameView& after = frames_out[0];
+  passage.found = true;
+  passage.length = before.bytes.size();
+  const size_t last = after.bytes.size() - 1;
+  passage.error_char = after.control[last] && after.bytes[last] == 0xFE && !before.control[last];
+  for (size_t k = 0; k < after.bytes.size(); ++k) {
+    if (k == last && passage.error_char) continue;
+    if (after.bytes[k] != before.bytes[k] || after.control[k] != before.control[k]) passage.changed = true;
+  }
+  return passage;
+}
+
 }  // namespace frame_bytes

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "frame_bytes.h"
 #include "placement.h"
 
 using namespace bench;
@@ -54,11 +55,7 @@ Settings rx_b() {
 // the shadow holds one asymmetry for both directions
 Settings tx_of(const Settings& rx) { return make_settings(0, rx.asym, PASS); }
 
-struct Outcome {
-  bool found = false;
-  bool error_char = false;  // error character in place of the last FCS byte
-  bool changed = false;     // any other byte differs from the input
-};
+using Outcome = frame_bytes::Passage;
 
 Outcome frame_outcome(Bench& b, int port, size_t send_id, const Segment** where = nullptr,
                       size_t* start_index = nullptr) {
@@ -74,23 +71,7 @@ Outcome frame_outcome(Bench& b, int port, size_t send_id, const Segment** where 
       if (start.index + LATENCY >= segment.out.size()) return outcome;
       const size_t out_end = std::min(segment.out.size(), end + LATENCY);
       const std::vector<Word> out(segment.out.begin() + start.index + LATENCY, segment.out.begin() + out_end);
-      const auto frames_in = split_frames(in);
-      const auto frames_out = split_frames(out);
-      if (frames_in.empty() || frames_out.empty() || !frames_in[0].terminated || !frames_out[0].terminated ||
-          frames_in[0].start_index != 0 || frames_out[0].start_index != 0 ||
-          frames_in[0].bytes.size() != frames_out[0].bytes.size() || frames_in[0].bytes.empty()) {
-        return outcome;
-      }
-      const FrameView& before = frames_in[0];
-      const FrameView& after = frames_out[0];
-      outcome.found = true;
-      const size_t last = after.bytes.size() - 1;
-      outcome.error_char = after.control[last] && after.bytes[last] == 0xFE && !before.control[last];
-      for (size_t k = 0; k < after.bytes.size(); ++k) {
-        if (k == last && outcome.error_char) continue;
-        if (after.bytes[k] != before.bytes[k] || after.control[k] != before.control[k]) outcome.changed = true;
-      }
-      return outcome;
+      return frame_bytes::compare_first(in, out, true);
     }
   }
   return outcome;

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "bench.h"
+#include "frame_bytes.h"
 #include "placement.h"
 
 using namespace bench;
@@ -356,24 +357,14 @@ Outcome frame_outcome(Bench& b, int port, size_t send_id, const Settings& settin
   const size_t out_end = std::min(segment->out.size(), end + LATENCY);
   const std::vector<Word> in(segment->in.begin() + index, segment->in.begin() + end);
   const std::vector<Word> out(segment->out.begin() + index + LATENCY, segment->out.begin() + out_end);
-  const auto frames_in = split_frames(in);
-  const auto frames_out = split_frames(out);
-  if (frames_in.empty() || frames_out.empty() || !frames_in[0].terminated || !frames_out[0].terminated ||
-      frames_in[0].bytes.size() != frames_out[0].bytes.size() || frames_in[0].bytes.empty()) {
-    return outcome;
-  }
-  const FrameView& before = frames_in[0];
-  const FrameView& after = frames_out[0];
+  const frame_bytes::Passage passage = frame_bytes::compare_first(in, out, false);
+  if (!passage.found) return outcome;
   outcome.found = true;
-  const size_t last = after.bytes.size() - 1;
-  outcome.error_char = after.control[last] && after.bytes[last] == 0xFE && !before.control[last];
-  for (size_t k = 0; k < after.bytes.size(); ++k) {
-    if (k == last && outcome.error_char) continue;
-    if (after.bytes[k] != before.bytes[k] || after.control[k] != before.control[k]) outcome.changed = true;
-  }
+  outcome.error_char = passage.error_char;
+  outcome.changed = passage.changed;
 
   // the frame's own words through the model, once with invalid and once with the given settings
-  const size_t length = std::min({before.bytes.size() / 8 + 4, in.size(), out.size()});
+  const size_t length = std::min({passage.length / 8 + 4, in.size(), out.size()});
   const std::vector<Word> words(in.begin(), in.begin() + length);
   for (int choice = 0; choice < 2; ++choice) {
     auto sampler = [&](size_t) {
