@@ -575,6 +575,14 @@ struct Spread {
 
 std::string lane_text(int lane4) { return lane4 ? "lane 4" : "lane 0"; }
 
+// frame byte of a trailer in the lane that TRAILER_LANES gives for `ahead`, or -1 where the lowest
+// trailer byte lies past data word `word`
+long trailer_byte(bool tagged, long word, int ahead, long shift) {
+  const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
+  const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
+  return (trailer + shift) / 8 == word ? trailer : -1;
+}
+
 // Cut frame ended by a terminate in every lane of data word 12, its trailer one to four words on, in
 // both start lanes, untagged and tagged. Each meets the second frame of every class in both start
 // lanes at the minimum gap, and one more a word later.
@@ -587,9 +595,8 @@ void cut_sweep(Run& run, bool ingress, Spread& spread) {
           const long shift = lane4 ? 4 : 0;
           const long end = 8 * CUT_WORD + lane - shift;
           const long word = CUT_WORD + ahead;
-          const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
-          const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
-          if ((trailer + shift) / 8 != word) continue;
+          const long trailer = trailer_byte(tagged != 0, word, ahead, shift);
+          if (trailer < 0) continue;
           for (int round = 0; round < 7; ++round) {
             const int cls = round < 6 ? round % 3 : index % 3;
             const int next_lane4 = round < 6 ? round / 3 : (index / 3) % 2;
@@ -631,9 +638,8 @@ void start_sweep(Run& run, bool ingress, Spread& spread) {
           const long at = offset - shift;
           const long header = 62 + (tagged ? 4 : 0);
           const long word = offset / 8 + ahead;
-          const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
-          const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
-          if ((trailer + shift) / 8 != word) continue;
+          const long trailer = trailer_byte(tagged != 0, word, ahead, shift);
+          if (trailer < 0) continue;
           for (int cls = 0; cls < 3; ++cls) {
             const int next_tagged = (index + cls) % 2;
             const int type = (index + cls) % 4;
@@ -657,39 +663,6 @@ void start_sweep(Run& run, bool ingress, Spread& spread) {
           index++;
         }
       }
-    }
-  }
-}
-
-// UDP runts that end at H+4 to H+13, each followed by a whole frame of its class at the earliest start
-// that the minimum gap of 8 bytes allows. That start is in the next word unless the terminate is in
-// lanes 5 to 7.
-void runt_sweep(Run& run, bool ingress, int cls, Spread& spread, int* sent) {
-  const long header = cls == 0 ? 62 : 42;
-  for (int lane4 = 0; lane4 < 2; ++lane4) {
-    for (long past = 4; past <= 13; ++past) {
-      const long shift = lane4 ? 4 : 0;
-      const long end = header + past;
-      const long earliest = ((end + shift + 8 + 3) / 4) * 4;
-      const int next_lane4 = earliest % 8 == 4 ? 1 : 0;
-      const int type = static_cast<int>(past % 4);
-      Pair pair;
-      pair.ingress = ingress;
-      pair.port = spread.port();
-      pair.first_count = ERRORED;
-      pair.first_written = false;
-      pair.first_error = ingress;
-      pair.distance = static_cast<int>(earliest / 8 + 1);
-      char text[300];
-      std::snprintf(text, sizeof(text),
-                    "%s port %d: %s from %s, terminate at frame byte %ld (H+%ld, lane %ld), next start in %s of "
-                    "data word %ld",
-                    direction_name(ingress).c_str(), pair.port, CLASS_NAMES[cls], lane_text(lane4).c_str(), end, past,
-                    (end + shift) % 8, lane_text(next_lane4).c_str(), earliest / 8);
-      pair.stimulus = text;
-      send_pair(run, pair, next_frame(CLASSES[cls], false, type), lane4, end,
-                next_frame(CLASSES[cls], false, (type + 1) % 4), next_lane4, 0, true);
-      ++*sent;
     }
   }
 }
@@ -730,9 +703,8 @@ void short_cut_sweep(Run& run, bool ingress, int gap, Spread& spread, GapTally& 
           const long terminate = 8 * CUT_WORD + lane;
           const long end = terminate - shift;
           const long word = CUT_WORD + ahead;
-          const long lowest = TRAILER_FIRST + (tagged ? 4 : 0);
-          const long trailer = std::max(8 * word + TRAILER_LANES[ahead - 1] - shift, lowest);
-          if ((trailer + shift) / 8 != word) continue;
+          const long trailer = trailer_byte(tagged != 0, word, ahead, shift);
+          if (trailer < 0) continue;
           const long next = earliest_start(terminate, gap);
           const int next_lane4 = next % 8 == 4 ? 1 : 0;
           for (int cls = 0; cls < 3; ++cls) {
@@ -766,8 +738,9 @@ void short_cut_sweep(Run& run, bool ingress, int gap, Spread& spread, GapTally& 
 }
 
 // UDP runts that end at H+4 to H+13, each followed by a whole frame of its class at the earliest start
-// that a gap of `gap` bytes allows
-void short_runt_sweep(Run& run, bool ingress, int cls, int gap, Spread& spread, GapTally& counts) {
+// that a gap of `gap` bytes allows. At the minimum gap of 8 bytes that start is in the next word unless
+// the terminate is in lanes 5 to 7. Short gaps, given with `counts`, are fixed in the pair and tallied.
+void runt_sweep(Run& run, bool ingress, int cls, int gap, Spread& spread, GapTally* counts) {
   const long header = cls == 0 ? 62 : 42;
   for (int lane4 = 0; lane4 < 2; ++lane4) {
     for (long past = 4; past <= 13; ++past) {
@@ -783,17 +756,18 @@ void short_runt_sweep(Run& run, bool ingress, int cls, int gap, Spread& spread, 
       pair.first_written = false;
       pair.first_error = ingress;
       pair.distance = static_cast<int>(next / 8 + 1);
-      pair.gap = static_cast<int>(next - end - shift);
+      if (counts) pair.gap = static_cast<int>(next - end - shift);
       char text[300];
       std::snprintf(text, sizeof(text),
                     "%s port %d: %s from %s, terminate at frame byte %ld (H+%ld, lane %ld), next start in %s of "
-                    "data word %ld, a %d-byte gap",
+                    "data word %ld",
                     direction_name(ingress).c_str(), pair.port, CLASS_NAMES[cls], lane_text(lane4).c_str(), end, past,
-                    (end + shift) % 8, lane_text(next_lane4).c_str(), next / 8, pair.gap);
+                    (end + shift) % 8, lane_text(next_lane4).c_str(), next / 8);
       pair.stimulus = text;
+      if (counts) pair.stimulus += ", a " + std::to_string(pair.gap) + "-byte gap";
       send_pair(run, pair, next_frame(CLASSES[cls], false, type), lane4, end,
                 next_frame(CLASSES[cls], false, (type + 1) % 4), next_lane4, 0, true);
-      tally(counts, end + shift, next);
+      if (counts) tally(*counts, end + shift, next);
     }
   }
 }
@@ -917,8 +891,7 @@ void test_cut_superseded(Bench& b) {
   Spread spread;
   for (int ingress = 1; ingress >= 0; --ingress) {
     for (int cls = 0; cls < 2; ++cls) {
-      int sent = 0;
-      runt_sweep(*run, ingress != 0, cls == 0 ? 1 : 0, spread, &sent);
+      runt_sweep(*run, ingress != 0, cls == 0 ? 1 : 0, 8, spread, nullptr);
       b.quiesce();
       queue->drain();
     }
@@ -953,7 +926,7 @@ void test_cut_short_gap_udp(Bench& b, bool ingress) {
   for (int gap : SHORT_GAPS) {
     set_gap(b, ingress, gap);
     for (int cls = 1; cls >= 0; --cls) {
-      short_runt_sweep(*run, ingress, cls, gap, spread, counts);
+      runt_sweep(*run, ingress, cls, gap, spread, &counts);
       b.quiesce();
       queue->drain();
     }
