@@ -530,6 +530,16 @@ module tb_agr_regs #(
     repeat (count) @(posedge rx_clk_base);
   endtask
 
+  // expected state after a core reset
+  task automatic core_reset_model();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expected_tx[p]  = SETTINGS_RESET;
+      tx_loaded[p]    = 1'b0;
+      confirmed_ok[p] = 1'b0;
+      pending_ok[p]   = 1'b0;
+    end
+  endtask
+
   // The core reset clears the egress actions. Latency and asymmetry are
   // known only after a commit to the port.
   task automatic check_tx_sets();
@@ -1406,12 +1416,7 @@ module tb_agr_regs #(
       fail("access did not end in the first cycle");
     if (rdata > count_history[access_cycle%HISTORY][port][kind])
       fail($sformatf("counter read %0d in the first cycle after core reset", rdata));
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      expected_tx[p]  = SETTINGS_RESET;
-      tx_loaded[p]    = 1'b0;
-      confirmed_ok[p] = 1'b0;
-      pending_ok[p]   = 1'b0;
-    end
+    core_reset_model();
 
     read_check(ID, 32'h4147_5231);
     foreach (reg_table[i]) begin
@@ -1454,12 +1459,7 @@ module tb_agr_regs #(
     if (err || rdata !== 32'h0) fail("counter read after core reset");
     if (done_time - release_time != 64'(CORE_HALF + 1))
       fail("access did not end in the first cycle");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      expected_tx[p]  = SETTINGS_RESET;
-      tx_loaded[p]    = 1'b0;
-      confirmed_ok[p] = 1'b0;
-      pending_ok[p]   = 1'b0;
-    end
+    core_reset_model();
     check_tx_sets();
     rx_cycles(4);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1580,12 +1580,7 @@ module tb_agr_regs #(
           rx_traffic = '0;
         end
       join
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        expected_tx[p]  = SETTINGS_RESET;
-        tx_loaded[p]    = 1'b0;
-        confirmed_ok[p] = 1'b0;
-        pending_ok[p]   = 1'b0;
-      end
+      core_reset_model();
       compare_counters($sformatf("core reset run %0d, %0d cycles", run, length));
 
       rx_counted = '1;
