@@ -114,7 +114,7 @@ corner with a 2.56 ns clock, except where a row names the one-port layout.
 | Routed netlist against its RTL | equal (NUM_PORTS=1), in 63 s | equal | lec |
 | Planted faults in the routed netlist | inverted o_pready refuted in 172 s, inverted flip-flop input behind o_rx_mac_ctrl[0] refuted in 201 s | refuted within 900 s | lec-fault |
 | Synthesized netlist | egress_udp4_add and ingress_actions pass; from X every control output is known after reset | pass | gls, gls-x |
-| Line and branch coverage | 96.8% of lines and 96.8% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs and agr_csum, which run at elaboration only) | 90% | coverage |
+| Line and branch coverage | 96.9% of lines and 96.8% of branches of rtl/, no exclusions (most unhit lines are the constant functions of agr_fcs and agr_csum, which run at elaboration only) | 90% | coverage |
 | Cover points of the verification plan | 101 of 101 hit | every point hit | coverage |
 | Planted faults | 40 rows: 37 caught by their test, M055 proved equal to the product, M022 and M027 waived by reasoning | caught | mutants |
 
