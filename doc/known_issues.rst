@@ -245,8 +245,8 @@ The checks below are narrower than their names suggest, or were not run in full.
        synchronizer. A receive clock that stops after that synchronizer has seen the reset but before the
        toggles clear, or through the whole of the first core reset, leaves the toggles as they were. When the
        clock resumes after the core reset they clear, and the core counts up to one event of each kind.
-       After the first core reset such a clock leaves the toggles unknown in simulation. No test stops a
-       receive clock during a core reset.
+       A receive clock stopped through the first core reset leaves the toggles unknown in simulation. No
+       test stops a receive clock during a core reset.
    * - Residence rate steps of ±1,500 ppm
      - time_rate_step steps the rate by +1,500 and −1,500 ppm with ports at −100, −20, +20 and +100 ppm and
        finds a worst error of 1.69 ns. At a receive offset of −100 ppm a step of +1,500 ppm needs about
